@@ -1,0 +1,815 @@
+Curitiba-FTL interface specification
+=====================================
+
+Curitiba-FTL is a page-mapped flash translation layer that sits between the
+transport layer of a UFS-class device controller and its NAND channel
+sequencers. It owns the logical-to-physical (L2P) map, the superblock
+allocator, garbage collection and the host-held map. It never moves user
+data. Every data transfer is a flash descriptor that names external buffer
+slots, and only map pages and P2L summaries pass through the block, on the
+metadata stream pair. This document specifies what you see at the ports and
+registers of ``cfl_top`` and what passes between its units. The Python
+reference model and every test are written from it.
+
+The block has one clock (``i_clk``, 360 MHz in ASAP7) and one synchronous
+active-low reset (``i_rst_n``). Every handshake is valid/ready. A transfer
+happens in a cycle where both are high. A valid, once asserted, stays
+asserted with stable payload until the transfer.
+
+Geometry
+--------
+
+Every size is a parameter of ``cfl_top``. The defaults are the product, and
+the tests run the test geometry.
+
+=================== ============================= ========== =======
+Parameter           Meaning                       Full       Test
+=================== ============================= ========== =======
+``DIES``            NAND dies                     8          2
+``PLANES``          planes per die                4          2
+``PAGES``           pages per block               1,152      32
+``SUPERBLOCKS``     superblocks                   1,024      64
+``USER_LBAS``       user LBAs (4 KiB units)       2^27       24,576
+``SEG_ENTRIES``     L2P entries per map segment   4,096      1,024
+``SEGMENTS``        map segments                  32,768     24
+``MAP_PAGE_UNITS``  units per map page            4          1
+``HOST_MAP_EN``     host-held map present         1          1
+``COLD_STREAM_EN``  cold stream present           1          1
+=================== ============================= ========== =======
+
+A page holds four 4 KiB units. A superblock is one block index on every
+plane of every die. A die group is every plane page of one die at one page
+index (16 units at full size, 8 at the test geometry). Within a superblock
+the unit offset is::
+
+    offset = ((page * DIES + die) * PLANES + plane) * 4 + unit
+
+so consecutive placements fill one die group before moving to the next die,
+and the dies of one page index are filled before the next page index. This
+is the multi-plane order. A superblock has ``PAGES * DIES * PLANES * 4``
+units (147,456 at full size, 512 at the test geometry).
+
+A subregion of the host-held map is always 4,096 LBAs, so at the test
+geometry it spans four segments and the user space is six subregions.
+
+Encodings
+---------
+
+All structures are packed, most significant field first, exactly as declared
+in ``cfl_pkg``. Widths are fixed at the full-size maxima, and smaller
+geometries leave the upper values of a field unused.
+
+Physical page address (``ppa_t``, 28 bits)
+
+======== ====== ========================
+Field    Bits   Meaning
+======== ====== ========================
+sb       27:18  superblock
+page     17:7   page within the block
+die      6:4    die
+plane    3:2    plane
+unit     1:0    4 KiB unit within page
+======== ====== ========================
+
+L2P entry (``l2p_t``, 32 bits)
+
+======== ====== ====================================================
+Field    Bits   Meaning
+======== ====== ====================================================
+kind     31:30  0 UNMAPPED, 1 MAPPED, 2 BUFFERED, 3 LOST
+reserved 29:28  zero
+value    27:0   PPA when MAPPED, write-buffer index when BUFFERED,
+                zero otherwise
+======== ====== ====================================================
+
+An all-zero entry is UNMAPPED, so a cleared RAM holds a formatted map.
+
+Out-of-band tag (``oob_t``, 29 bits), written with every unit and returned
+with every read
+
+======== ====== ==========================================================
+Field    Bits   Meaning
+======== ====== ==========================================================
+kind     28:27  0 DATA, 1 MAP, 2 SUMMARY, 3 PAD
+lba      26:0   LBA for DATA, segment for MAP, ``{sb, group}`` for
+                SUMMARY (sb in bits 19:10, group in bits 9:0), zero for PAD
+======== ====== ==========================================================
+
+The flash model also stores the descriptor's 32-bit sequence number with
+every unit and returns it with reads.
+
+Buffer slot (``bslot_t``, 14 bits): ``pool`` (bits 13:12; 0 host, 1 GC,
+2 metadata) and ``index`` (bits 11:0). A host slot index is the command's
+slot base plus the unit number, modulo 4,096. A GC slot index is 0 to 15. A
+metadata slot holds one map page or one summary. Its units are addressed as
+``index = metadata_slot * 4 + unit``.
+
+=============== ============================================================
+Metadata slots  Use
+=============== ============================================================
+0 to 7          map page fill of MSHR 0 to 7
+8 to 15         map page writeback of writeback table entry 0 to 7
+16, 17, 18      summary of the host, GC and cold stream
+19              pad data (content is never read back)
+20 to 31        unused
+=============== ============================================================
+
+Host interface
+--------------
+
+Ports
+~~~~~
+
+================== ===== ======= ===============================================
+Port               Dir   Width   Meaning
+================== ===== ======= ===============================================
+``i_clk``          in    1       clock
+``i_rst_n``        in    1       synchronous reset, active low
+``i_cmd_valid``    in    1       host command valid
+``o_cmd_ready``    out   1       host command ready
+``i_cmd``          in    184     ``hcmd_t``
+``o_rsp_valid``    out   1       response valid
+``i_rsp_ready``    in    1       response ready
+``o_rsp``          out   25      ``hrsp_t``
+``o_fdesc_valid``  out   1       flash descriptor beat valid
+``i_fdesc_ready``  in    1       flash descriptor beat ready
+``o_fdesc``        out   245     ``fdesc_t``
+``i_fcomp_valid``  in    1       flash completion beat valid
+``o_fcomp_ready``  out   1       flash completion beat ready
+``i_fcomp``        in    165     ``fcomp_t``
+``i_flash_idle``   in    1       flash side holds no descriptor from the block
+``o_exp_tvalid``   out   1       export stream (AXI4-Stream)
+``i_exp_tready``   in    1
+``o_exp_tdata``    out   128     one exported entry
+``o_exp_tlast``    out   1       last entry of the subregion
+``o_mout_tvalid``  out   1       metadata out stream (AXI4-Stream)
+``i_mout_tready``  in    1
+``o_mout_tdata``   out   128
+``o_mout_tlast``   out   1       last beat of a map page or summary
+``o_mout_tdest``   out   5       metadata slot
+``i_min_tvalid``   in    1       metadata in stream (AXI4-Stream)
+``o_min_tready``   out   1
+``i_min_tdata``    in    128
+``i_min_tlast``    in    1       last beat of a map page
+``i_min_tid``      in    5       metadata slot
+``i_psel``         in    1       APB4 slave
+``i_penable``      in    1
+``i_pwrite``       in    1
+``i_paddr``        in    12
+``i_pwdata``       in    32
+``i_pstrb``        in    4
+``i_pprot``        in    3       ignored
+``o_pready``       out   1
+``o_prdata``       out   32
+``o_pslverr``      out   1
+================== ===== ======= ===============================================
+
+Host command (``hcmd_t``, 184 bits)
+
+========= ======== ===========================================================
+Field     Bits     Meaning
+========= ======== ===========================================================
+op        183:181  0 READ, 1 WRITE, 2 UNMAP, 3 FLUSH, 4 HMREAD, 5 EXPORT,
+                   6 DEACTIVATE, 7 illegal
+tag       180:176  command tag
+lba       175:149  first LBA, or any LBA of the subregion for EXPORT and
+                   DEACTIVATE
+len       148:140  units, 1 to 256 (ignored by FLUSH, EXPORT, DEACTIVATE)
+slot      139:128  host buffer slot base
+entry     127:0    host-held map entry (``hmentry_t``), HMREAD only
+========= ======== ===========================================================
+
+Response (``hrsp_t``, 25 bits): ``tag`` (24:20), ``status`` (19:16),
+``hint_valid`` (15), ``hint_subregion`` (14:0).
+
+====== ================ ======================================================
+Code   Status           Meaning
+====== ================ ======================================================
+0      OK
+1      INVALID          illegal opcode, length 0 or over 256, range past the
+                        user space, or HMREAD with a length other than 1
+2      MEDIA_ERROR      a unit read failed or its entry is LOST
+3      INTEGRITY        a plain read returned a unit whose OOB is not DATA of
+                        the unit's LBA
+4      READ_ONLY        WRITE or UNMAP while the block is read-only
+5      NO_SLOT          EXPORT of a new subregion with every slot busy
+6      ROTATE_KEY       EXPORT while no key is loaded, while the generation
+                        counter is exhausted, or ended by a key rotation
+7      UNSUPPORTED      EXPORT or DEACTIVATE without the host-held map
+====== ================ ======================================================
+
+A multi-unit READ reports INTEGRITY if any unit had an integrity error, else
+MEDIA_ERROR if any unit failed, else OK. A WRITE, UNMAP or FLUSH that is
+accepted always completes with OK or READ_ONLY.
+
+Command acceptance
+~~~~~~~~~~~~~~~~~~
+
+``o_cmd_ready`` is low in reset and during the RAM sweep that follows it,
+and high afterwards whenever the intake can take a command. A command whose
+tag is still in flight is taken and dropped without a response, and the
+busy-tag counter counts it. An illegal command takes its tag until its
+INVALID response is accepted, and takes no hazard CAM entry. Legality is
+decided at acceptance:
+
+* op 7 is illegal,
+* READ, WRITE and UNMAP need ``1 <= len <= 256`` and
+  ``lba + len <= USER_LBAS``,
+* HMREAD needs ``len == 1`` and ``lba < USER_LBAS``,
+* EXPORT and DEACTIVATE need ``lba < USER_LBAS``. Their subregion is
+  ``lba >> 12``.
+
+WRITE and UNMAP accepted while the block is read-only complete at once with
+READ_ONLY and change nothing. READ, WRITE, UNMAP and HMREAD are split into
+units, one per LBA, at one unit per cycle, in acceptance order. Unit ``i``
+has LBA ``lba + i`` and host slot ``(slot + i) mod 4096``. The response of a
+tag goes out once all its units have completed. Responses of different tags
+leave in any order.
+
+Ordering on one LBA
+~~~~~~~~~~~~~~~~~~~
+
+Units on one LBA are applied in acceptance order whenever either of them is
+a WRITE or UNMAP unit. A unit starts only when every older conflicting unit
+has completed. A WRITE or UNMAP unit completes when its L2P entry is
+updated and the host-held map's dirty bit for its LBA is set. A READ unit
+completes when its data is in its slot. READs and HMREADs never conflict
+with each other, and units on different LBAs are unordered. A READ accepted
+after a WRITE to the same LBA therefore returns that write's data even when
+the write has not yet been acknowledged. A READ and a WRITE accepted in the
+same order but on different tags are ordered the same way, because the order
+is acceptance, not tag.
+
+Writes and flush
+~~~~~~~~~~~~~~~~
+
+Writes are cached. A WRITE unit takes a write-buffer entry, which records
+its LBA and host slot, and sets L2P to BUFFERED(entry). The response is sent
+once every unit has done so, before any data is programmed. The host slot
+belongs to the block from the command's acceptance until the program that
+carries it reports done without failure. The integrator frees it then. The
+data is read from the slot by the flash side between the program
+descriptor and its data-taken completion. The host must not change the
+slot's content before that.
+
+FLUSH takes no CAM entry. It completes once every write-buffer entry
+allocated before the FLUSH was accepted has been programmed and its CAS has
+been answered. Every WRITE acknowledged before the FLUSH was accepted is
+therefore durable when the FLUSH completes. For a WRITE still in flight when
+the FLUSH is accepted the outcome is free: some, all or none of its units
+may be covered. A FLUSH with no such entry completes at once.
+
+Reads
+~~~~~
+
+A READ unit looks up L2P once it is ordered:
+
+========== ==================================================================
+Entry      Action
+========== ==================================================================
+MAPPED     A host read descriptor for the PPA into the unit's slot. The
+           completion's OOB must be DATA with the unit's LBA, else the unit
+           has an integrity error. A failed unit read is a media error.
+UNMAPPED   A zero-fill descriptor (``FOP_ZERO``) into the unit's slot. It
+           bypasses the die queues, and the flash side zeroes the slot.
+BUFFERED   The unit parks on the write-buffer entry, and the die group that
+           holds the entry is padded, so the park lasts at most one program.
+           When the entry's CAS has been answered the unit looks up again.
+LOST       The unit completes with a media error and no flash access.
+========== ==================================================================
+
+HMREAD follows the plain read path (counted as fallbacks of the disabled
+reason) when ``HOST_MAP_EN`` is 0. With the host-held map the unit is
+checked as section Host-held map describes.
+
+Unmap
+~~~~~
+
+An UNMAP unit sets L2P to UNMAPPED and completes after the dirty bit is set,
+like a WRITE unit. Later reads of the LBA return zeros.
+
+Flash interface
+---------------
+
+Descriptors
+~~~~~~~~~~~
+
+Every flash operation leaves as one or more descriptor beats (``fdesc_t``),
+one per plane page, sent back to back with one operation ID and ``last`` on
+the final beat.
+
+========== ======== ==========================================================
+Field      Bits     Meaning
+========== ======== ==========================================================
+op         244:243  0 READ, 1 PROGRAM, 2 ERASE, 3 ZERO
+id         242:235  operation ID, unique among operations in flight
+last       234      last beat of the operation
+die        233:231
+plane      230:229
+sb         228:219  block index
+page       218:208
+unit_mask  207:204  units of the plane page that are read or programmed
+seq        203:172  program sequence number, zero for other operations
+slot       171:116  four ``bslot_t``, unit 3 in the top field
+oob        115:0    four ``oob_t``, unit 3 in the top field, programs only
+========== ======== ==========================================================
+
+A PROGRAM is one multi-plane program of one whole die group, with every unit
+in ``unit_mask``. An ERASE lists every plane of one die (``unit_mask`` and
+``page`` zero). A READ lists one to ``PLANES`` plane pages of one die and
+page index, each with the units it reads. A ZERO has one beat with
+``unit_mask`` 1 and the destination in slot 0. Sequence numbers start at 1
+after reset and rise by one per PROGRAM.
+
+The flash side executes the operations of one die in the order they were
+issued, except ZERO, which it completes without a die. The block keeps at
+most two operations outstanding per die, so the next one is queued while the
+current one runs. Programs of one die leave in placement order.
+
+Completions
+~~~~~~~~~~~
+
+=========== ===================================================================
+Operation   Completion beats (``fcomp_t``)
+=========== ===================================================================
+READ        one ``FCK_READ`` beat per plane page of the descriptor, in its
+            order, ``last`` on the final one, each with ``plane``, the four
+            units' ``oob`` and ``fail`` bits, and ``seq``
+ZERO        one ``FCK_READ`` beat, ``last`` 1, ``fail`` zero
+PROGRAM     one ``FCK_TAKEN`` beat once the die has taken every slot's data,
+            then one ``FCK_DONE`` beat with ``fail[0]``, both with ``last`` 1
+ERASE       one ``FCK_DONE`` beat with ``fail[0]``, ``last`` 1
+=========== ===================================================================
+
+``fcomp_t`` fields: ``id`` (164:157), ``kind`` (156:155), ``last`` (154),
+``plane`` (153:152), ``fail`` (151:148), ``seq`` (147:116), ``oob``
+(115:0, unit 3 in the top field).
+
+``o_fcomp_ready`` is low in reset and during the sweep and high afterwards,
+because follow-up work is queued from the operation table and never holds
+the completion stream. A completion whose ID is not outstanding is dropped
+and counted.
+
+Metadata streams
+~~~~~~~~~~~~~~~~
+
+Map pages and summaries leave on the metadata out stream, ``o_mout_tdest``
+naming the metadata slot, and a slot's whole content is sent before the
+program that reads it. A map page is ``SEG_ENTRIES / 4`` beats, with entry
+``4k + j`` in ``tdata[32j+31:32j]`` of beat ``k``. Unit ``u`` of a metadata
+slot is beats ``256u`` to ``256u + 255``. A summary is 256 beats of 32-bit
+words in the same order:
+
+============= ================================================================
+Word          Content
+============= ================================================================
+0 to 1,022    the unit at group offset ``k``: kind in bits 31:30 (0 DATA,
+              1 MAP, 3 PAD, 2 for positions past the end of the superblock)
+              and LBA or segment in bits 26:0
+1,023         ``{2'd2, 10'd0, sb, group}``
+============= ================================================================
+
+A map read's page arrives on the metadata in stream, ``i_min_tid`` naming the
+slot, all of it before the read's completion. Beats for a slot that has no
+map read outstanding are dropped and counted.
+
+Flash idle and reset
+~~~~~~~~~~~~~~~~~~~~
+
+``i_flash_idle`` is asserted while the flash side holds no descriptor from
+the block and will send no completion or metadata beat. After reset and the
+RAM sweep the block issues no descriptor until it has seen ``i_flash_idle``
+high, and until then it takes and drops every completion and metadata beat
+and counts them as stale. Host commands are accepted meanwhile.
+
+The flash model
+~~~~~~~~~~~~~~~
+
+The testbench's flash model runs either at zero latency or with the
+following times, taken once from the typical TLC array figures of a 4 Tb
+ONFI TLC NAND datasheet with 16 KiB pages and four planes (UT81NDQ512G8T,
+B17A die):
+
+============================ ============ ===============================
+Operation                    Time         Cycles at 360 MHz
+============================ ============ ===============================
+single-plane page read       74 us        26,640
+multi-plane page read        88 us        31,680
+program (effective, page)    1,900 us     684,000
+block erase                  15 ms        5,400,000
+============================ ============ ===============================
+
+Data taken follows a program descriptor after the transfer of its slots,
+16 KiB per plane page at 667 MT/s on an 8-bit bus (24.6 us, or 8,844 cycles,
+per plane page). A test may scale every time by one common factor and states it.
+
+Host-held map
+-------------
+
+The host-held map lets the host hold signed L2P entries for active
+subregions. Sixty-four subregion slots each carry a subregion, a generation
+and a 4,096-bit dirty bitmap.
+
+Exported entry (``hmentry_t``, 128 bits, one per export beat)
+
+=========== ========= =========================================================
+Field       Bits      Meaning
+=========== ========= =========================================================
+mac         127:64    first 8 bytes of the HMAC, byte 0 in bits 127:120
+epoch       63:48     key epoch
+generation  47:32     generation of the subregion slot at export
+l2p         31:0      the L2P entry as stored (any kind)
+=========== ========= =========================================================
+
+The MAC is HMAC-SHA-256 with the 32-byte key over a 16-byte message, all
+fields big-endian: the 4-byte key nonce, the LBA zero-extended to 4 bytes,
+the epoch (2 bytes), the generation (2 bytes) and the L2P entry (4 bytes).
+The nonce is loaded with the key. Software must never load the same nonce
+twice, across resets too, because after a reset the map is formatted while
+the flash still holds old data, and an entry signed before the reset must
+fail its tag. Until a key has been loaded after reset, EXPORT completes with
+ROTATE_KEY and every HMREAD falls back.
+
+An HMREAD is checked in this order, and the first failing check names the
+fallback reason:
+
+1. the key is loaded, the entry's epoch is current and its MAC verifies
+   (reason TAG),
+2. the entry's kind is MAPPED (reason TYPE),
+3. a slot holds the LBA's subregion with the entry's generation (reason
+   SUBREGION),
+4. the LBA's dirty bit is clear, and the slot still holds that subregion
+   and generation in the cycle the dirty bit is read (reason DIRTY),
+5. the read at the entry's PPA returns OOB DATA with the LBA (reason OOB).
+
+A failed check sends the unit down the plain read path, and each reason has
+its counter. Without the host-held map every HMREAD counts under the
+disabled reason.
+
+EXPORT takes a free slot, or the slot that already holds the subregion, and
+writes the next generation into it before clearing its dirty bitmap. It then
+reads the subregion's 4,096 L2P entries in LBA order, signs each, and sends
+one beat per entry, ``tlast`` on the last. The response follows the last
+beat. Exports run one at a time. A write, unmap or GC move of an LBA after
+its slot was cleared sets its dirty bit. DEACTIVATE frees the slot. The
+generation counter starts at 1 after each key load and is exhausted at
+65,535, after which EXPORT completes with ROTATE_KEY.
+
+Key rotation starts when software writes ``CTRL.ROTATE``. No verify or sign
+starts, every pipe finishes, an export in progress ends with ROTATE_KEY,
+every slot is freed, the staged key and nonce become current, the epoch
+rises by one and the generation counter restarts. HMREADs that arrive
+meanwhile wait. A reload hint (``hint_valid``, ``hint_subregion``) goes out
+on the next response after a slot's dirty count passes ``HINT_THRESHOLD``,
+once per crossing.
+
+Registers
+---------
+
+The register file is an APB4 slave with 32-bit registers at word addresses.
+Every access completes in two cycles (``o_pready`` is high in the access
+phase). An access to an unmapped address, a write to a read-only register, a
+read of a write-only register or a write with ``i_pstrb`` other than 4'hF
+completes with ``o_pslverr`` and changes nothing.
+
+======== ================= ====== ============ ===================================
+Address  Name              Access Reset        Fields
+======== ================= ====== ============ ===================================
+0x000    ID                RO     0x43464C31   block identifier
+0x004    GEOMETRY          RO     parameters   [3:0] DIES, [7:4] PLANES,
+                                               [8] HOST_MAP_EN, [9] COLD_STREAM_EN,
+                                               [10] MAP_PAGE_UNITS is 4,
+                                               [31:16] SUPERBLOCKS
+0x008    CTRL              WO     0            [0] ROTATE, [1] CLEAR_MAP_LOSS
+0x00C    STATUS            RO     0            [0] sweep done, [1] flash live,
+                                               [2] read-only, [3] GC active,
+                                               [4] map loss, [6:5] key state
+                                               (0 unset, 1 loaded, 2 rotating),
+                                               [7] generation exhausted
+0x010    POOL              RO     0            [10:0] free superblocks,
+                                               [26:16] retired superblocks
+0x014    GC_START          RW     4            [9:0] free-pool level that
+                                               starts GC
+0x018    GC_STOP           RW     6            [9:0] free-pool level that stops GC
+0x01C    GC_RESERVE        RW     2            [3:0] superblocks only GC may open
+0x020    WL_LIMIT          RW     64           [15:0] erase-count spread that
+                                               allows a wear-leveling move
+0x024    WL_INTERVAL       RW     8            [7:0] greedy victims between two
+                                               wear-leveling moves
+0x028    AGING_LIMIT       RW     8            [7:0] higher-class issues before
+                                               a waiting lower class goes
+0x02C    HINT_THRESHOLD    RW     1024         [12:0] dirty count that raises
+                                               a reload hint
+0x030    EPOCH             RO     0            [15:0] current key epoch
+0x034    GENERATION        RO     0            [15:0] next generation
+0x040    KEY0 to KEY7      WO     0            staging key, KEY0 [31:24] is
+                                               key byte 0
+0x060    KEY_NONCE         WO     0            staging nonce
+0x100    counters          RO     0            see below
+======== ================= ====== ============ ===================================
+
+Each counter is 48 bits wide, so none wraps within a day at full rate, and
+takes two words: the low word at ``0x100 + 8n`` and the high word at
+``0x104 + 8n``. Reading the low word captures the whole counter, and the
+next read of the high word returns the captured upper 16 bits, so a low-high
+pair is coherent.
+
+=== =========================== ===============================================
+n   Counter                     Counts
+=== =========================== ===============================================
+0   HOST_WRITE_UNITS            WRITE units completed
+1   HOST_READ_UNITS             READ and HMREAD units completed
+2   PROG_HOST_UNITS             host data units programmed
+3   PROG_GC_UNITS               relocated units programmed
+4   PROG_MAP_UNITS              map page units programmed
+5   PROG_SUMMARY_UNITS          summary units programmed
+6   PROG_PAD_UNITS              pad units programmed
+7   ERASES                      superblock erases completed
+8   FALLBACK_TAG                HMREAD fallbacks, reason TAG
+9   FALLBACK_SUBREGION          HMREAD fallbacks, reason SUBREGION
+10  FALLBACK_DIRTY              HMREAD fallbacks, reason DIRTY
+11  FALLBACK_OOB                HMREAD fallbacks, reason OOB
+12  FALLBACK_TYPE               HMREAD fallbacks, reason TYPE
+13  FALLBACK_DISABLED           HMREADs without the host-held map
+14  GC_VICTIMS                  victims chosen
+15  GC_RELOCATIONS              relocation CASes that succeeded
+16  GC_CAS_FAILS                relocation CASes that failed
+17  PROGRAM_FAILS               program operations that failed
+18  ERASE_FAILS                 erase operations that failed
+19  READ_FAILS                  units whose read failed
+20  RETIRED                     superblocks retired
+21  UNKNOWN_COMPLETIONS         completions with no such operation
+22  STALE_DROPS                 completions and metadata beats dropped
+                                before flash idle
+23  BUSY_TAG_DROPS              commands dropped for a busy tag
+24  INTEGRITY_ERRORS            units with an integrity error
+25  MAP_LOSS_CLEARED            leftover valid counts cleared under map loss
+26  MAP_READS                   map page reads issued
+27  MAP_WRITEBACKS              map pages written back
+28  INVALID_COMMANDS            commands answered with INVALID
+=== =========================== ===============================================
+
+Placement
+---------
+
+Three streams place units: the host stream (write-buffer entries in
+allocation order), the GC stream (map pages and relocations) and the cold
+stream (wear-leveling moves, or the GC stream when ``COLD_STREAM_EN`` is 0).
+Each stream fills its open superblock in offset order.
+
+Every superblock is cut into summary groups of 1,024 offsets. The last
+offset of each group, and the last offset of the superblock, hold a summary
+unit that lists the other units of its group. At the test geometry a
+superblock is one group, and its summary sits at offset 511. A die group
+that contains a summary offset is programmed once the summary has been
+streamed out.
+
+A map page is placed whole in one stream. When ``MAP_PAGE_UNITS`` is 4, a
+map page fills one whole plane page. If the write point is not at unit 0 of
+a plane page, the rest of that plane page is padded first, and a plane page
+that holds a summary offset is padded instead of being used for a map page.
+A map page is therefore never split across plane pages or superblocks, and
+its directory entry and valid count cover every unit of it.
+
+Anything that waits on a placed but unprogrammed unit asks for its die group
+to be padded, in whichever stream it is: a parked read, a flush, an MSHR
+waiting on a writeback, and a superblock waiting to close. Pad units have
+OOB PAD and point at metadata slot 19.
+
+The free pool is a FIFO of superblocks. After reset it holds superblocks
+0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
+count zero. The block keeps the first two superblocks of the pool erased
+ahead, so that no stream waits for an erase. A stream that needs a
+superblock takes the pool head. The host stream never takes one while the
+pool holds ``GC_RESERVE`` or fewer superblocks, which only the GC and cold
+streams may use.
+
+A superblock is CLOSED once it is full and every unit placed in it has been
+programmed and, for host and GC data, has had its CAS answered. Only CLOSED
+superblocks are GC candidates. Each superblock has an 18-bit valid count,
+equal to the number of L2P entries that point into it plus ``MAP_PAGE_UNITS``
+for every directory entry that points into it.
+
+The block becomes read-only when the usable superblocks times the data units
+per superblock fall below ``USER_LBAS + SEGMENTS * MAP_PAGE_UNITS +
+(GC_RESERVE + open streams + 1) * data units per superblock``, where the
+open streams are three, or two without the cold stream, and a superblock's
+data units exclude its summary units. WRITE and UNMAP then complete with
+READ_ONLY, and reads go on.
+
+Map cache
+---------
+
+The map cache holds 16 segments. A lookup that misses allocates one of
+eight MSHRs, or merges into the MSHR for its segment. A segment whose
+directory entry has never been written is filled with UNMAPPED without a
+flash read. A dirty victim is streamed out as a writeback and placed in the
+GC stream, and the cache slot is free as soon as the copy is out. A miss to
+a segment whose writeback is in flight asks for the writeback's die group to
+be padded and waits until its program is done and the directory updated,
+then reads the new page.
+
+Replacement is exact LRU over the 16 cache slots. The recency order is
+updated, in the map pipeline's order, by every request that reads or writes
+a slot and by every fill. The victim is the lowest-numbered invalid slot if
+there is one, else the least recently used slot that has no fill or
+writeback in progress. Clean and dirty slots are treated alike.
+
+Garbage collection and pacing
+-----------------------------
+
+GC starts when the free pool falls to ``GC_START`` and stops when it
+reaches ``GC_STOP``. The victim is a superblock marked for retirement if
+there is one, else a wear-leveling candidate when the erase-count spread
+exceeds ``WL_LIMIT`` and at least ``WL_INTERVAL`` greedy victims have been
+taken since the last wear-leveling move and the pool is above
+``GC_RESERVE``, else the CLOSED superblock with the fewest valid units
+(lowest index on a tie).
+
+Pacing runs on a placement credit. When a greedy victim is chosen with V
+live units of U data positions, every unit placed in any stream that is not
+a relocation (host data, map page, summary, pad) adds V to the credit, and
+every relocation removes ``U - V``. Host placement waits while the credit is
+positive and GC has work. A wear-leveling victim adds nothing to the
+credit. Map writebacks, summaries and pads are never held by the credit.
+
+A relocation commits by CAS(LBA, old PPA -> new PPA) after its program is
+done. A failed CAS means the host overwrote the LBA, and the copy is dead.
+A victim is erased once its valid count is zero and every read that
+resolved a PPA into it has completed.
+
+Failures
+--------
+
+============================ =================================================
+Event                        Action
+============================ =================================================
+program failure              The superblock is closed and marked for
+                             retirement. Once every issued program of it has
+                             finished, the units of the failed die group and
+                             of die groups never issued are placed again in a
+                             fresh superblock. Units of die groups that
+                             completed keep their PPAs.
+erase failure                The superblock is retired and never enters the
+                             free pool.
+host read failure            The unit completes with MEDIA_ERROR.
+GC read failure              CAS(LBA, old PPA -> LOST), counted.
+map page read failure        Every entry of the segment becomes LOST and the
+                             sticky map-loss flag is set.
+illegal command              INVALID, no CAM entry.
+busy tag                     Dropped without a response and counted.
+generation exhausted         EXPORT completes with ROTATE_KEY until the next
+                             key load.
+============================ =================================================
+
+Reset
+-----
+
+Reset returns the block to the formatted state. Every LBA is UNMAPPED, every
+superblock is free, unerased and at erase count zero, no subregion is
+active, no key is loaded, the epoch and counters are zero and the registers
+hold their reset values. RAM contents are cleared by a sweep after reset,
+and every ready stays low until the sweep has ended. A command accepted in
+the first cycle after that behaves normally. Descriptors, completions and
+metadata beats follow the rule of section Flash idle and reset. No
+descriptor, response, export beat or metadata beat from before the reset
+is sent after it.
+
+Units and their interfaces
+--------------------------
+
+``cfl_top`` holds only instances and wires. Every internal handshake is
+valid/ready unless the table says the receiver accepts every cycle (no
+ready). Payload types are in ``cfl_pkg``.
+
+================================ ============== ============== ======================
+Interface                        From           To             Payload
+================================ ============== ============== ======================
+unit request                     cfl_cmd        cfl_map        ``mreq_t``
+unit response (no ready)         cfl_map        cfl_cmd        ``mrsp_t``
+wake parked reads (no ready)     cfl_map        cfl_cmd        write-buffer index
+epoch leave (no ready)           cfl_cmd        cfl_map        epoch bit
+write-buffer allocate            cfl_cmd        cfl_alloc      LBA, host slot
+write-buffer head, tail          cfl_alloc      cfl_cmd        index with wrap bit
+write-buffer commit (no ready)   cfl_map        cfl_alloc      write-buffer index
+pad by write-buffer entry        cfl_cmd        cfl_alloc      write-buffer index
+pad by PPA                       cfl_map        cfl_alloc      ``ppa_t``
+commit CAS                       cfl_alloc      cfl_map        ``cas_req_t``
+commit CAS answer (no ready)     cfl_map        cfl_alloc      ``cas_rsp_t``
+GC CAS                           cfl_gc         cfl_map        ``cas_req_t``
+GC CAS answer (no ready)         cfl_map        cfl_gc         ``cas_rsp_t``
+valid-count change               cfl_map        cfl_alloc      ``vdelta_t``
+writeback beats                  cfl_map        cfl_alloc      ``wbk_beat_t``
+writeback placed (no ready)      cfl_alloc      cfl_map        ``wbk_place_t``
+writeback done (no ready)        cfl_alloc      cfl_map        ``wbk_done_t``
+map read                         cfl_map        cfl_fsch       ``mrd_req_t``
+map read done (no ready)         cfl_fsch       cfl_map        ``mrd_done_t``
+host read                        cfl_cmd        cfl_fsch       ``hrd_req_t``
+host read done (no ready)        cfl_fsch       cfl_cmd        ``hrd_done_t``
+program                          cfl_alloc      cfl_fsch       ``prog_req_t``
+program event (no ready)         cfl_fsch       cfl_alloc      ``prog_evt_t``
+erase                            cfl_alloc      cfl_fsch       ``erase_req_t``
+erase done (no ready)            cfl_fsch       cfl_alloc      ``erase_done_t``
+GC read                          cfl_gc         cfl_fsch       ``grd_req_t``
+GC read done (no ready)          cfl_fsch       cfl_gc         ``grd_done_t``
+dirty-bit set                    cfl_map        cfl_hmap       LBA
+configuration                    cfl_csr        every unit     ``cfg_t``
+sweep done                       each unit      cfl_csr        1 bit
+block ready                      cfl_csr        cfl_cmd        1 bit
+flash live                       cfl_fsch       cfl_map,       1 bit
+                                                cfl_alloc
+read-only                        cfl_alloc      cfl_cmd        1 bit
+================================ ============== ============== ======================
+
+Until cfl_gc and cfl_hmap are instantiated, their inputs to other units are
+tied inactive in ``cfl_top`` and the dirty-bit set is always ready.
+
+Write path between units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write-buffer table is a circular buffer of 256 entries. ``cfl_cmd``
+allocates the entry at the head (the index it gets is the head value in the
+handshake cycle) and then sends MREQ_WRITE with that index. ``cfl_map``
+writes BUFFERED(entry), reports the old entry's valid-count decrement, sends
+the LBA to the dirty-bit set, reports the commit of the entry to
+``cfl_alloc`` and only then answers the unit. ``cfl_alloc`` places entries in
+allocation order without waiting for their commit. After the program of an
+entry's die group is done, ``cfl_alloc`` sends CAS(LBA, BUFFERED(entry) ->
+MAPPED(PPA)), but not before the entry's commit has been reported, because
+a CAS that overtook the write would fail and lose it. The answer frees the
+entry. The tail advances over freed entries in order, and an index is
+reused only after the tail has passed it. ``cfl_cmd`` implements FLUSH by
+recording the head (with its wrap bit) at acceptance, asking for the newest
+entry's die group to be padded, and waiting until the tail reaches the
+recorded head.
+
+Parked reads wake by write-buffer index on the wake interface, which
+``cfl_map`` drives from the same pipeline stage as unit responses. A wake
+therefore never arrives ahead of the unit response that parked the read,
+and ``cfl_cmd`` must make a park visible to a wake in the following cycle.
+
+Read epoch
+~~~~~~~~~~
+
+``cfl_map`` keeps two read-epoch counters and a current-epoch bit. A
+MREQ_LOOKUP that returns MAPPED joins the current epoch in the stage that
+resolves it (``joined`` and ``epoch`` in ``mrsp_t``), and ``cfl_cmd`` sends
+an epoch leave with the same bit when the read completes. A GC victim flips
+the bit after its last CAS and waits until the old epoch's counter is zero
+before the erase.
+
+Map pipeline
+~~~~~~~~~~~~
+
+``cfl_map`` serializes every access to L2P in one pipeline that takes one
+request per cycle. Requests to one segment are applied in the order they
+enter stage A, and that is the order the specification means by "applied".
+
+Stage A (select and tag). A round-robin arbiter picks among the external
+sources (unit requests, commit CAS, GC CAS, GC checks, export reads). An
+MSHR replaying its waiters has priority over all of them. The request's
+segment is compared with the 16 slot tags, the eight MSHRs and the eight
+writeback table entries:
+
+* an MSHR exists for the segment: the request is appended to that MSHR's
+  waiter list,
+* the segment is resident and no MSHR exists: hit, the request proceeds,
+* otherwise a miss: a free MSHR is allocated, with a victim slot chosen by
+  the replacement rule, and the request is its first waiter. With no free
+  MSHR, or no free waiter entry, or no victim, the request waits in stage A
+  and the pipeline stalls behind it.
+
+A replayed waiter always proceeds as a hit. The MSHR is freed in the cycle
+its last waiter leaves stage A, and a new request for the segment that
+enters stage A after that cycle hits.
+
+Stage B (read). The slot's bank is read at the word holding the entry. If
+stage D writes the same bank in this cycle, stage B stalls one cycle.
+
+Stage C (modify). The entry is selected. If stage D holds a write to the
+same slot and word, its data is forwarded. LOOKUP returns the entry and
+joins the epoch if it is MAPPED. WRITE stores BUFFERED(index), UNMAP stores
+UNMAPPED, and a CAS stores its new entry if the entry equals its expected
+value. Valid-count changes, commit reports, wakes (for a commit CAS, on
+success or failure) and CAS answers are produced here, in pipeline order.
+WRITE and UNMAP responses are queued behind their dirty-bit set.
+
+Stage D (write). A changed word is written to the bank and the slot is
+marked dirty.
+
+Fills and writebacks use the victim slot's own bank, which the pipeline
+never touches while it is being filled or streamed out. A fill completes
+when the map read's completion arrives (or at once for a never-written
+segment, after the bank has been cleared), and the MSHR then replays its
+waiters in list order. A writeback completes when ``cfl_alloc`` reports its
+program done. The directory entry is then set to the new PPA, the valid
+counts move, and MSHRs waiting on that segment read the directory.
+
+Test geometry and test plan
+---------------------------
+
+The top-level tests run the test geometry with the zero-latency flash model
+unless a test says otherwise, with random backpressure on every output,
+assertions on, a random initial state of every register and a cycle
+watchdog. The required cases, the review findings and the protocol models'
+counterexamples each have a named test in the test plan.
