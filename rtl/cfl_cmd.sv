@@ -1,0 +1,611 @@
+// Command intake and responses
+module cfl_cmd
+  import cfl_pkg::*;
+#(
+    parameter int USER_LBAS = 2 ** 27
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_block_ready,
+    input logic i_read_only,
+
+    // Host commands and responses
+    input  logic  i_cmd_valid,
+    output logic  o_cmd_ready,
+    input  hcmd_t i_cmd,
+    output logic  o_rsp_valid,
+    input  logic  i_rsp_ready,
+    output hrsp_t o_rsp,
+
+    // Map
+    output logic              o_ureq_valid,
+    input  logic              i_ureq_ready,
+    output mreq_t             o_ureq,
+    input  logic              i_ursp_valid,
+    input  mrsp_t             i_ursp,
+    input  logic              i_wake_valid,
+    input  logic  [WBI_W-1:0] i_wake_wbi,
+    output logic              o_eleave_valid,
+    output logic              o_eleave_epoch,
+
+    // Write buffer
+    output logic               o_wba_valid,
+    input  logic               i_wba_ready,
+    output logic [  LBA_W-1:0] o_wba_lba,
+    output logic [HSLOT_W-1:0] o_wba_slot,
+    input  logic [    WBI_W:0] i_wb_head,
+    input  logic [    WBI_W:0] i_wb_tail,
+    output logic               o_padw_valid,
+    input  logic               i_padw_ready,
+    output logic [  WBI_W-1:0] o_padw_wbi,
+
+    // Host reads
+    output logic      o_hrd_valid,
+    input  logic      i_hrd_ready,
+    output hrd_req_t  o_hrd,
+    input  logic      i_hrd_done_valid,
+    input  hrd_done_t i_hrd_done,
+
+    // Events
+    output logic o_evt_busy_tag,
+    output logic o_evt_invalid,
+    output logic o_evt_integrity,
+    output logic o_evt_read_fail,
+    output logic o_evt_write_unit,
+    output logic o_evt_read_unit,
+    output logic o_evt_fallback_disabled
+);
+
+  localparam logic [LBA_W:0] LBA_LIMIT = (LBA_W + 1)'(USER_LBAS);
+  localparam int SPLIT_INDEX_W = $clog2(TAGS);
+
+  typedef enum logic [2:0] {
+    TAG_FREE     = 3'd0,
+    TAG_UNITS    = 3'd1,
+    TAG_FLUSH    = 3'd2,
+    TAG_RESPONSE = 3'd3,
+    TAG_SENT     = 3'd4
+  } tag_state_e;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    hop_e               op;
+    logic [LBA_W-1:0]   lba;
+    logic [LEN_W-1:0]   len;
+    logic [HSLOT_W-1:0] slot;
+  } split_cmd_t;
+
+  // Intake
+  logic                         take;
+  logic                         cmd_valid_r;
+  split_cmd_t                   cmd_r;
+  logic                         cmd_busy_at_take_r;
+  logic                         cmd_read_only_r;
+  logic       [        WBI_W:0] cmd_head_r;
+  logic       [        WBI_W:0] cmd_tail_r;
+  logic                         unused_entry;
+
+  // Decode
+  logic       [        LBA_W:0] range_end;
+  logic                         length_ok;
+  logic                         range_ok;
+  logic                         lba_ok;
+  logic                         legal;
+  logic                         cmd_busy;
+  logic                         cmd_writer;
+  logic                         cmd_unit_op;
+  logic                         accept;
+  logic                         act_invalid;
+  logic                         act_read_only;
+  logic                         act_host_map;
+  logic                         act_flush;
+  logic                         act_units;
+  logic                         act_immediate;
+  hstat_e                       immediate_status;
+  hstat_e                       host_map_status;
+  logic                         evt_busy_tag_r;
+  logic                         evt_invalid_r;
+
+  // Tag table
+  tag_state_e                   tag_state_r        [TAGS];
+  tag_state_e                   tag_state_nxt      [TAGS];
+  hstat_e                       status_r           [TAGS];
+  hstat_e                       status_nxt         [TAGS];
+  logic       [      LEN_W-1:0] units_left_r       [TAGS];
+  logic       [      LEN_W-1:0] units_left_nxt     [TAGS];
+  logic       [        WBI_W:0] flush_head_r       [TAGS];
+  logic       [       TAGS-1:0] flush_pad_r;
+  logic       [       TAGS-1:0] flush_pad_nxt;
+  logic       [       TAGS-1:0] tag_busy;
+  logic       [       TAGS-1:0] flush_reached;
+  logic       [       TAGS-1:0] response_request;
+
+  // Splitter
+  split_cmd_t                   split_fifo_r       [TAGS];
+  logic       [SPLIT_INDEX_W:0] split_write_r;
+  logic       [SPLIT_INDEX_W:0] split_read_r;
+  logic                         split_empty;
+  logic                         split_pop;
+  split_cmd_t                   split_head;
+  logic                         unit_valid_r;
+  logic                         unit_valid_nxt;
+  logic       [      TAG_W-1:0] unit_tag_r;
+  hop_e                         unit_op_r;
+  logic       [      LBA_W-1:0] unit_lba_r;
+  logic       [    HSLOT_W-1:0] unit_slot_r;
+  logic       [      LEN_W-1:0] unit_left_r;
+  logic                         unit_ready;
+  logic                         unit_insert;
+  logic                         unit_last;
+
+  // Completed units
+  logic                         done_valid;
+  logic       [      TAG_W-1:0] done_tag;
+  logic                         done_integrity;
+  logic                         done_media;
+
+  // Responses
+  logic                         response_any;
+  logic       [       TAGS-1:0] response_grant;
+  logic       [      TAG_W-1:0] response_index;
+  logic                         response_load;
+  logic                         rsp_valid_r;
+  logic                         rsp_valid_nxt;
+  hrsp_t                        rsp_r;
+  logic                         rsp_fire;
+
+  // Pads
+  logic                         unit_pad_valid;
+  logic                         unit_pad_ready;
+  logic       [      WBI_W-1:0] unit_pad_wbi;
+  logic                         flush_pad_any;
+  logic       [       TAGS-1:0] flush_pad_grant;
+  logic       [      TAG_W-1:0] flush_pad_index;
+  logic                         padw_open;
+  logic                         pick_flush_pad;
+  logic                         flush_pad_load;
+  logic                         padw_valid_r;
+  logic                         padw_valid_nxt;
+  logic       [      WBI_W-1:0] padw_wbi_r;
+  logic                         pad_turn_flush_r;
+  logic                         pad_turn_flush_nxt;
+
+  // Accept commands once the block is ready
+  // The reset gates the ready itself, because the ready input can still be high in the first
+  // cycle of a reset.
+  assign o_cmd_ready = i_rst_n && i_block_ready;
+  assign take = i_cmd_valid && o_cmd_ready;
+
+  // HMREAD entries wait for the host-held map unit
+  assign unused_entry = ^i_cmd.entry;
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      tag_busy[tag] = tag_state_r[tag] != TAG_FREE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_valid_r <= 1'b0;
+    end else begin
+      cmd_valid_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      cmd_r.tag <= i_cmd.tag;
+      cmd_r.op <= i_cmd.op;
+      cmd_r.lba <= i_cmd.lba;
+      cmd_r.len <= i_cmd.len;
+      cmd_r.slot <= i_cmd.slot;
+      cmd_busy_at_take_r <= tag_busy[i_cmd.tag];
+      cmd_read_only_r <= i_read_only;
+      cmd_head_r <= i_wb_head;
+      cmd_tail_r <= i_wb_tail;
+    end
+  end
+
+  // Check legality
+  assign range_end = {1'b0, cmd_r.lba} + (LBA_W + 1)'(cmd_r.len);
+  assign length_ok = (cmd_r.len != '0) && (cmd_r.len <= LEN_W'(MAX_LEN));
+  assign range_ok = range_end <= LBA_LIMIT;
+  assign lba_ok = {1'b0, cmd_r.lba} < LBA_LIMIT;
+
+  always_comb begin
+    case (cmd_r.op)
+      HOP_READ, HOP_WRITE, HOP_UNMAP: legal = length_ok && range_ok;
+      HOP_HMREAD: legal = (cmd_r.len == LEN_W'(1)) && lba_ok;
+      HOP_FLUSH: legal = 1'b1;
+      HOP_EXPORT, HOP_DEACTIVATE: legal = lba_ok;
+      default: legal = 1'b0;
+    endcase
+  end
+
+  // Route host-held map commands
+  // EXPORT and DEACTIVATE are answered here until the host-held map unit takes them.
+  assign host_map_status = ST_UNSUPPORTED;
+
+  // Choose the action
+  // A tag whose response leaves in the acceptance cycle still counts as busy.
+  assign cmd_busy = cmd_busy_at_take_r || tag_busy[cmd_r.tag];
+  assign cmd_writer = cmd_r.op inside {HOP_WRITE, HOP_UNMAP};
+  assign cmd_unit_op = cmd_r.op inside {HOP_READ, HOP_WRITE, HOP_UNMAP, HOP_HMREAD};
+  assign accept = cmd_valid_r && !cmd_busy;
+  assign act_invalid = accept && !legal;
+  assign act_read_only = accept && legal && cmd_writer && cmd_read_only_r;
+  assign act_host_map = accept && legal && (cmd_r.op inside {HOP_EXPORT, HOP_DEACTIVATE});
+  assign act_flush = accept && legal && (cmd_r.op == HOP_FLUSH);
+  assign act_units = accept && legal && cmd_unit_op && !(cmd_writer && cmd_read_only_r);
+  assign act_immediate = act_invalid || act_read_only || act_host_map;
+
+  always_comb begin
+    immediate_status = host_map_status;
+    if (act_invalid) begin
+      immediate_status = ST_INVALID;
+    end else if (act_read_only) begin
+      immediate_status = ST_READ_ONLY;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_busy_tag_r <= 1'b0;
+      evt_invalid_r  <= 1'b0;
+    end else begin
+      evt_busy_tag_r <= cmd_valid_r && cmd_busy;
+      evt_invalid_r  <= act_invalid;
+    end
+  end
+
+  assign o_evt_busy_tag = evt_busy_tag_r;
+  assign o_evt_invalid = evt_invalid_r;
+
+  // Queue unit commands for the splitter
+  assign split_empty = split_write_r == split_read_r;
+  assign split_head = split_fifo_r[split_read_r[SPLIT_INDEX_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_write_r <= '0;
+      split_read_r  <= '0;
+    end else begin
+      if (act_units) begin
+        split_write_r <= split_write_r + 1'b1;
+      end
+      if (split_pop) begin
+        split_read_r <= split_read_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_units) begin
+      split_fifo_r[split_write_r[SPLIT_INDEX_W-1:0]] <= cmd_r;
+    end
+  end
+
+  // Split into units
+  assign unit_insert = unit_valid_r && unit_ready;
+  assign unit_last   = unit_left_r == LEN_W'(1);
+  assign split_pop   = !split_empty && (!unit_valid_r || (unit_insert && unit_last));
+
+  always_comb begin
+    unit_valid_nxt = unit_valid_r;
+    if (split_pop) begin
+      unit_valid_nxt = 1'b1;
+    end else if (unit_insert && unit_last) begin
+      unit_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_valid_r <= 1'b0;
+    end else begin
+      unit_valid_r <= unit_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (split_pop) begin
+      unit_tag_r  <= split_head.tag;
+      unit_op_r   <= split_head.op;
+      unit_lba_r  <= split_head.lba;
+      unit_slot_r <= split_head.slot;
+      unit_left_r <= split_head.len;
+    end else if (unit_insert) begin
+      unit_lba_r  <= unit_lba_r + 1'b1;
+      unit_slot_r <= unit_slot_r + 1'b1;
+      unit_left_r <= unit_left_r - 1'b1;
+    end
+  end
+
+  // Unit table
+  cfl_cmd_cam u_cam (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_ins_valid            (unit_valid_r),
+      .o_ins_ready            (unit_ready),
+      .i_ins_op               (unit_op_r),
+      .i_ins_tag              (unit_tag_r),
+      .i_ins_lba              (unit_lba_r),
+      .i_ins_slot             (unit_slot_r),
+      .o_ureq_valid           (o_ureq_valid),
+      .i_ureq_ready           (i_ureq_ready),
+      .o_ureq                 (o_ureq),
+      .i_ursp_valid           (i_ursp_valid),
+      .i_ursp                 (i_ursp),
+      .i_wake_valid           (i_wake_valid),
+      .i_wake_wbi             (i_wake_wbi),
+      .o_eleave_valid         (o_eleave_valid),
+      .o_eleave_epoch         (o_eleave_epoch),
+      .o_wba_valid            (o_wba_valid),
+      .i_wba_ready            (i_wba_ready),
+      .o_wba_lba              (o_wba_lba),
+      .o_wba_slot             (o_wba_slot),
+      .i_wb_index             (i_wb_head[WBI_W-1:0]),
+      .o_pad_valid            (unit_pad_valid),
+      .i_pad_ready            (unit_pad_ready),
+      .o_pad_wbi              (unit_pad_wbi),
+      .o_hrd_valid            (o_hrd_valid),
+      .i_hrd_ready            (i_hrd_ready),
+      .o_hrd                  (o_hrd),
+      .i_hrd_done_valid       (i_hrd_done_valid),
+      .i_hrd_done             (i_hrd_done),
+      .o_done_valid           (done_valid),
+      .o_done_tag             (done_tag),
+      .o_done_integrity       (done_integrity),
+      .o_done_media           (done_media),
+      .o_evt_integrity        (o_evt_integrity),
+      .o_evt_read_fail        (o_evt_read_fail),
+      .o_evt_write_unit       (o_evt_write_unit),
+      .o_evt_read_unit        (o_evt_read_unit),
+      .o_evt_fallback_disabled(o_evt_fallback_disabled)
+  );
+
+  // Check flushes against the write-buffer tail
+  // The tail has reached the recorded head once it is less than half the buffer past it.
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      logic [WBI_W:0] distance;
+      distance = i_wb_tail - flush_head_r[tag];
+      flush_reached[tag] = !distance[WBI_W];
+      response_request[tag] = tag_state_r[tag] == TAG_RESPONSE;
+    end
+  end
+
+  // Step every tag
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      tag_state_nxt[tag] = tag_state_r[tag];
+      status_nxt[tag] = status_r[tag];
+      units_left_nxt[tag] = units_left_r[tag];
+      flush_pad_nxt[tag] = flush_pad_r[tag] && !(flush_pad_load && flush_pad_grant[tag]);
+      case (tag_state_r[tag])
+        TAG_FREE: begin
+          if (accept && (cmd_r.tag == TAG_W'(tag))) begin
+            if (act_immediate) begin
+              tag_state_nxt[tag] = TAG_RESPONSE;
+              status_nxt[tag] = immediate_status;
+            end else if (act_flush) begin
+              tag_state_nxt[tag] = TAG_FLUSH;
+              status_nxt[tag] = ST_OK;
+              flush_pad_nxt[tag] = cmd_head_r != cmd_tail_r;
+            end else if (act_units) begin
+              tag_state_nxt[tag] = TAG_UNITS;
+              status_nxt[tag] = ST_OK;
+              units_left_nxt[tag] = cmd_r.len;
+            end
+          end
+        end
+        TAG_UNITS: begin
+          if (done_valid && (done_tag == TAG_W'(tag))) begin
+            units_left_nxt[tag] = units_left_r[tag] - 1'b1;
+            if (done_integrity) begin
+              status_nxt[tag] = ST_INTEGRITY;
+            end else if (done_media && (status_r[tag] != ST_INTEGRITY)) begin
+              status_nxt[tag] = ST_MEDIA_ERROR;
+            end
+            if (units_left_r[tag] == LEN_W'(1)) begin
+              tag_state_nxt[tag] = TAG_RESPONSE;
+            end
+          end
+        end
+        TAG_FLUSH: begin
+          if (flush_reached[tag]) begin
+            tag_state_nxt[tag] = TAG_RESPONSE;
+            flush_pad_nxt[tag] = 1'b0;
+          end
+        end
+        TAG_RESPONSE: begin
+          if (response_load && response_grant[tag]) begin
+            tag_state_nxt[tag] = TAG_SENT;
+          end
+        end
+        TAG_SENT: begin
+          if (rsp_fire && (rsp_r.tag == TAG_W'(tag))) begin
+            tag_state_nxt[tag] = TAG_FREE;
+          end
+        end
+        default: tag_state_nxt[tag] = TAG_FREE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int tag = 0; tag < TAGS; tag++) begin
+        tag_state_r[tag] <= TAG_FREE;
+        status_r[tag] <= ST_OK;
+        units_left_r[tag] <= '0;
+      end
+      flush_pad_r <= '0;
+    end else begin
+      tag_state_r <= tag_state_nxt;
+      status_r <= status_nxt;
+      units_left_r <= units_left_nxt;
+      flush_pad_r <= flush_pad_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_flush) begin
+      flush_head_r[cmd_r.tag] <= cmd_head_r;
+    end
+  end
+
+  // Send responses
+  cfl_cmd_arb #(
+      .REQUESTERS(TAGS)
+  ) u_response_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(response_request),
+      .i_advance(response_load),
+      .o_valid  (response_any),
+      .o_grant  (response_grant),
+      .o_index  (response_index)
+  );
+
+  assign rsp_fire = rsp_valid_r && i_rsp_ready;
+  assign response_load = response_any && (!rsp_valid_r || i_rsp_ready);
+  assign rsp_valid_nxt = response_load || (rsp_valid_r && !i_rsp_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= rsp_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (response_load) begin
+      rsp_r.tag <= response_index;
+      rsp_r.status <= status_r[response_index];
+      rsp_r.hint_valid <= 1'b0;
+      rsp_r.hint_subregion <= '0;
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp = rsp_r;
+
+  // Merge unit and flush pads
+  cfl_cmd_arb #(
+      .REQUESTERS(TAGS)
+  ) u_flush_pad_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(flush_pad_r),
+      .i_advance(flush_pad_load),
+      .o_valid  (flush_pad_any),
+      .o_grant  (flush_pad_grant),
+      .o_index  (flush_pad_index)
+  );
+
+  assign padw_open = !padw_valid_r || i_padw_ready;
+  assign pick_flush_pad = flush_pad_any && (!unit_pad_valid || pad_turn_flush_r);
+  assign flush_pad_load = padw_open && pick_flush_pad;
+  assign unit_pad_ready = padw_open && !pick_flush_pad;
+  assign padw_valid_nxt = padw_open ? (flush_pad_any || unit_pad_valid) : padw_valid_r;
+
+  always_comb begin
+    pad_turn_flush_nxt = pad_turn_flush_r;
+    if (flush_pad_load) begin
+      pad_turn_flush_nxt = 1'b0;
+    end else if (unit_pad_valid && unit_pad_ready) begin
+      pad_turn_flush_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      padw_valid_r <= 1'b0;
+      pad_turn_flush_r <= 1'b0;
+    end else begin
+      padw_valid_r <= padw_valid_nxt;
+      pad_turn_flush_r <= pad_turn_flush_nxt;
+    end
+  end
+
+  // Pad the die group of the newest entry before the flush
+  always_ff @(posedge i_clk) begin
+    if (flush_pad_load) begin
+      padw_wbi_r <= flush_head_r[flush_pad_index][WBI_W-1:0] - 1'b1;
+    end else if (padw_open) begin
+      padw_wbi_r <= unit_pad_wbi;
+    end
+  end
+
+  assign o_padw_valid = padw_valid_r;
+  assign o_padw_wbi   = padw_wbi_r;
+
+`ifndef SYNTHESIS
+  property p_rsp_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+        o_rsp
+    );
+  endproperty
+  a_rsp_stable :
+  assert property (p_rsp_stable);
+
+  property p_padw_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_padw_valid && !i_padw_ready |=> o_padw_valid && $stable(
+        o_padw_wbi
+    );
+  endproperty
+  a_padw_stable :
+  assert property (p_padw_stable);
+
+  property p_rsp_busy_tag;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> tag_state_r[o_rsp.tag] == TAG_SENT;
+  endproperty
+  a_rsp_busy_tag :
+  assert property (p_rsp_busy_tag);
+
+  property p_done_expected;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        done_valid |-> (tag_state_r[done_tag] == TAG_UNITS) && (units_left_r[done_tag] != '0);
+  endproperty
+  a_done_expected :
+  assert property (p_done_expected);
+
+  property p_unit_tag_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) unit_valid_r |-> tag_state_r[unit_tag_r] == TAG_UNITS;
+  endproperty
+  a_unit_tag_busy :
+  assert property (p_unit_tag_busy);
+
+  property p_split_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        act_units |-> (split_write_r - split_read_r) < (SPLIT_INDEX_W + 1)'(TAGS);
+  endproperty
+  a_split_no_overflow :
+  assert property (p_split_no_overflow);
+
+  property p_split_no_underflow;
+    @(posedge i_clk) disable iff (!i_rst_n) split_pop |-> !split_empty;
+  endproperty
+  a_split_no_underflow :
+  assert property (p_split_no_underflow);
+
+  logic [TAGS-1:0] flush_waiting;
+
+  always_comb begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      flush_waiting[tag] = tag_state_r[tag] == TAG_FLUSH;
+    end
+  end
+
+  property p_flush_pad_owner;
+    @(posedge i_clk) disable iff (!i_rst_n) (flush_pad_r & ~flush_waiting) == '0;
+  endproperty
+  a_flush_pad_owner :
+  assert property (p_flush_pad_owner);
+`endif
+
+endmodule
