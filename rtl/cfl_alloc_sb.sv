@@ -1,0 +1,584 @@
+// Superblock pool, erase-ahead and counts
+module cfl_alloc_sb
+  import cfl_pkg::*;
+#(
+    parameter int STREAMS_USED = 3,
+    parameter int DIES = 8,
+    parameter int PLANES = 4,
+    parameter int PAGES = 1152,
+    parameter int SUPERBLOCKS = 1024,
+    parameter int USER_LBAS = 2 ** 27,
+    parameter int SEGMENTS = 32768,
+    parameter int MAP_PAGE_UNITS = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [3:0] i_gc_reserve,
+    input logic i_flash_live,
+
+    // Status
+    output logic        o_sweep_done,
+    output logic        o_read_only,
+    output logic [10:0] o_free_count,
+    output logic [10:0] o_retired_count,
+
+    // Superblocks for the streams
+    input  logic [STREAMS_USED-1:0] i_open_req,
+    output logic [STREAMS_USED-1:0] o_open_grant,
+    output logic [        SB_W-1:0] o_open_sb,
+
+    // Superblocks returned to the pool
+    input  logic            i_release_valid,
+    output logic            o_release_ready,
+    input  logic [SB_W-1:0] i_release_sb,
+
+    // Valid counts
+    input  logic                   i_vdelta_valid,
+    output logic                   o_vdelta_ready,
+    input  vdelta_t                i_vdelta,
+    output logic                   o_vcount_valid,
+    output logic    [    SB_W-1:0] o_vcount_sb,
+    output logic    [VCOUNT_W-1:0] o_vcount,
+
+    // Erases
+    output logic        o_erase_valid,
+    input  logic        i_erase_ready,
+    output erase_req_t  o_erase,
+    input  logic        i_erase_done_valid,
+    input  erase_done_t i_erase_done,
+
+    // Events
+    output logic o_evt_erase,
+    output logic o_evt_erase_fail,
+    output logic o_evt_retired
+);
+
+  localparam int SB_AW = $clog2(SUPERBLOCKS);
+  localparam int COUNT_W = SB_AW + 1;
+  localparam int DIE_COUNT_W = DIE_W + 1;
+  localparam int STAGES = 2;
+  localparam int HOST_STREAM = 0;
+
+  // Read-only threshold, from the data units of one superblock
+  localparam longint UNITS = longint'(PAGES) * DIES * PLANES * UNITS_PER_PAGE;
+  localparam longint DATA_UNITS = UNITS - (UNITS + longint'(SUMMARY_WORDS) - 1) / longint'(SUMMARY_WORDS);
+  localparam longint NEEDED_UNITS = longint'(USER_LBAS) + longint'(SEGMENTS) * MAP_PAGE_UNITS;
+  localparam longint NEEDED_SB = (NEEDED_UNITS + DATA_UNITS - 1) / DATA_UNITS;
+  localparam logic [11:0] READ_ONLY_BASE = 12'(NEEDED_SB + longint'(STREAMS_USED) + 1);
+  localparam logic [VCOUNT_W-1:0] VCOUNT_LIMIT = VCOUNT_W'(DATA_UNITS);
+
+  // Sweep
+  logic sweep_r;
+  logic [SB_AW-1:0] sweep_index_r;
+
+  // Pool FIFO
+  logic [SB_AW-1:0] pool_rd_r;
+  logic [SB_AW-1:0] pool_wr_r;
+  logic [COUNT_W-1:0] pool_count_r;
+  logic pool_push;
+  logic [SB_W-1:0] pool_push_sb;
+  logic pool_fill;
+  logic fill_pending_r;
+  logic [SB_W-1:0] pool_rdata;
+  logic [10:0] free_count;
+
+  // Erase-ahead stages with the pool head in stage 0
+  logic [STAGES-1:0] stage_valid_r;
+  logic [SB_W-1:0] stage_sb_r[STAGES];
+  logic [DIE_COUNT_W-1:0] stage_issued_r[STAGES];
+  logic [DIE_COUNT_W-1:0] stage_done_r[STAGES];
+  logic [STAGES-1:0] stage_fail_r;
+  logic [STAGES-1:0] keep;
+  logic [STAGES-1:0] hit;
+  logic [STAGES-1:0] success;
+  logic [STAGES-1:0] retire;
+  logic [STAGES-1:0] stage_valid_nxt;
+  logic [SB_W-1:0] stage_sb_nxt[STAGES];
+  logic [DIE_COUNT_W-1:0] stage_issued_nxt[STAGES];
+  logic [DIE_COUNT_W-1:0] stage_done_nxt[STAGES];
+  logic [STAGES-1:0] stage_fail_nxt;
+  logic [DIE_COUNT_W-1:0] issued_upd[STAGES];
+  logic [DIE_COUNT_W-1:0] done_upd[STAGES];
+  logic [STAGES-1:0] fail_upd;
+  logic head_erased;
+  logic host_may_open;
+  logic pop;
+
+  // Erase requests
+  logic erase_valid_r;
+  erase_req_t erase_r;
+  logic issue_any;
+  logic issue_slot;
+  logic erase_load;
+
+  // Erase counts
+  logic ecount_read;
+  logic [SB_W-1:0] ecount_read_sb;
+  logic ecount_fetch_r;
+  logic ecount_update_r;
+  logic [SB_W-1:0] ecount_sb_r;
+  logic [ECOUNT_W-1:0] ecount_rdata;
+  logic [ECOUNT_W-1:0] ecount_r;
+
+  // Valid counts
+  logic dec_pending_r;
+  logic inc_pending_r;
+  logic [SB_W-1:0] dec_sb_r;
+  logic [SB_W-1:0] inc_sb_r;
+  logic [AMOUNT_W-1:0] amount_r;
+  logic vdelta_take;
+  logic change_valid;
+  logic change_inc;
+  logic [SB_W-1:0] change_sb;
+  logic fetch_valid_r;
+  logic fetch_inc_r;
+  logic [SB_W-1:0] fetch_sb_r;
+  logic [AMOUNT_W-1:0] fetch_amount_r;
+  logic update_valid_r;
+  logic update_inc_r;
+  logic [SB_W-1:0] update_sb_r;
+  logic [AMOUNT_W-1:0] update_amount_r;
+  logic [VCOUNT_W-1:0] update_read_r;
+  logic [VCOUNT_W-1:0] vcount_rdata;
+  logic [VCOUNT_W-1:0] vcount_base;
+  logic [VCOUNT_W-1:0] vcount_value;
+  logic last_valid_r;
+  logic [SB_W-1:0] last_sb_r;
+  logic [VCOUNT_W-1:0] last_value_r;
+  logic older_valid_r;
+  logic [SB_W-1:0] older_sb_r;
+  logic [VCOUNT_W-1:0] older_value_r;
+  logic vcount_valid_r;
+  logic [SB_W-1:0] vcount_sb_r;
+  logic [VCOUNT_W-1:0] vcount_r;
+
+  // Status and events
+  logic [10:0] retired_r;
+  logic read_only_r;
+  logic [10:0] free_count_r;
+  logic evt_erase_r;
+  logic evt_erase_fail_r;
+  logic evt_retired_r;
+
+  assign o_sweep_done = !sweep_r;
+
+  // Fill the pool in the sweep, then take back released superblocks
+  assign o_release_ready = !sweep_r && (32'(pool_count_r) < SUPERBLOCKS);
+  assign pool_push = sweep_r || (i_release_valid && o_release_ready);
+  always_comb begin
+    pool_push_sb = i_release_sb;
+    if (sweep_r) begin
+      pool_push_sb = '0;
+      pool_push_sb[SB_AW-1:0] = sweep_index_r;
+    end
+  end
+  assign pool_fill = !sweep_r && (pool_count_r != '0) &&
+      ((32'(stage_valid_r[0]) + 32'(stage_valid_r[1]) + 32'(fill_pending_r)) < STAGES);
+
+  cfl_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(SB_W)
+  ) u_pool_ram (
+      .i_clk  (i_clk),
+      .i_re   (pool_fill),
+      .i_raddr(pool_rd_r),
+      .o_rdata(pool_rdata),
+      .i_we   (pool_push),
+      .i_waddr(pool_wr_r),
+      .i_wdata(pool_push_sb)
+  );
+
+  assign free_count = 11'(32'(pool_count_r) + 32'(stage_valid_r[0]) + 32'(stage_valid_r[1]) +
+      32'(fill_pending_r));
+
+  // Grant the head to GC and cold streams first, then to the host above the reserve
+  assign head_erased = stage_valid_r[0] && (stage_done_r[0] == DIE_COUNT_W'(DIES)) &&
+      !stage_fail_r[0];
+  assign host_may_open = free_count > 11'(i_gc_reserve);
+  assign o_open_sb = stage_sb_r[0];
+
+  always_comb begin
+    o_open_grant = '0;
+    for (int s = STREAMS_USED - 1; s > HOST_STREAM; s--) begin
+      if (head_erased && i_open_req[s]) begin
+        o_open_grant = '0;
+        o_open_grant[s] = 1'b1;
+      end
+    end
+    if (head_erased && host_may_open && i_open_req[HOST_STREAM] && (o_open_grant == '0)) begin
+      o_open_grant[HOST_STREAM] = 1'b1;
+    end
+  end
+
+  assign pop = |o_open_grant;
+
+  // Erase the stages one die at a time
+  assign issue_any = (stage_valid_r[0] && (stage_issued_r[0] != DIE_COUNT_W'(DIES))) ||
+      (stage_valid_r[1] && (stage_issued_r[1] != DIE_COUNT_W'(DIES)));
+  assign issue_slot = !(stage_valid_r[0] && (stage_issued_r[0] != DIE_COUNT_W'(DIES)));
+  assign erase_load = !sweep_r && i_flash_live && issue_any && (!erase_valid_r || i_erase_ready);
+  assign o_erase_valid = erase_valid_r;
+  assign o_erase = erase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (erase_load) begin
+      erase_r.sb  <= stage_sb_r[issue_slot];
+      erase_r.die <= DIE_W'(stage_issued_r[issue_slot]);
+    end
+  end
+
+  // Apply erase results and issue counts
+  always_comb begin
+    for (int i = 0; i < STAGES; i++) begin
+      hit[i] = i_erase_done_valid && stage_valid_r[i] && (stage_sb_r[i] == i_erase_done.sb) &&
+          (stage_done_r[i] != stage_issued_r[i]);
+      issued_upd[i] = stage_issued_r[i] + DIE_COUNT_W'(erase_load && (issue_slot == 1'(i)));
+      done_upd[i] = stage_done_r[i] + DIE_COUNT_W'(hit[i]);
+      fail_upd[i] = stage_fail_r[i] || (hit[i] && i_erase_done.fail);
+      success[i] = hit[i] && (done_upd[i] == DIE_COUNT_W'(DIES)) && !fail_upd[i];
+      retire[i] = hit[i] && (done_upd[i] == DIE_COUNT_W'(DIES)) && fail_upd[i];
+    end
+    keep[0] = stage_valid_r[0] && !pop && !retire[0];
+    keep[1] = stage_valid_r[1] && !retire[1];
+  end
+
+  // Close gaps so that stage 0 stays the oldest, then add the fill
+  always_comb begin
+    stage_valid_nxt = '0;
+    stage_fail_nxt  = '0;
+    for (int i = 0; i < STAGES; i++) begin
+      stage_sb_nxt[i] = stage_sb_r[i];
+      stage_issued_nxt[i] = issued_upd[i];
+      stage_done_nxt[i] = done_upd[i];
+    end
+    if (keep[0]) begin
+      stage_valid_nxt[0] = 1'b1;
+      stage_fail_nxt[0]  = fail_upd[0];
+      if (keep[1]) begin
+        stage_valid_nxt[1] = 1'b1;
+        stage_fail_nxt[1]  = fail_upd[1];
+      end
+    end else if (keep[1]) begin
+      stage_valid_nxt[0]  = 1'b1;
+      stage_sb_nxt[0]     = stage_sb_r[1];
+      stage_issued_nxt[0] = issued_upd[1];
+      stage_done_nxt[0]   = done_upd[1];
+      stage_fail_nxt[0]   = fail_upd[1];
+    end
+    if (fill_pending_r) begin
+      if (!stage_valid_nxt[0]) begin
+        stage_valid_nxt[0]  = 1'b1;
+        stage_sb_nxt[0]     = pool_rdata;
+        stage_issued_nxt[0] = '0;
+        stage_done_nxt[0]   = '0;
+        stage_fail_nxt[0]   = 1'b0;
+      end else begin
+        stage_valid_nxt[1]  = 1'b1;
+        stage_sb_nxt[1]     = pool_rdata;
+        stage_issued_nxt[1] = '0;
+        stage_done_nxt[1]   = '0;
+        stage_fail_nxt[1]   = 1'b0;
+      end
+    end
+  end
+
+  // Raise the erase count of a superblock erased without failure
+  assign ecount_read = |success;
+  assign ecount_read_sb = success[0] ? stage_sb_r[0] : stage_sb_r[1];
+
+  cfl_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(ECOUNT_W)
+  ) u_ecount_ram (
+      .i_clk  (i_clk),
+      .i_re   (ecount_read),
+      .i_raddr(ecount_read_sb[SB_AW-1:0]),
+      .o_rdata(ecount_rdata),
+      .i_we   (sweep_r || ecount_update_r),
+      .i_waddr(sweep_r ? sweep_index_r : ecount_sb_r[SB_AW-1:0]),
+      .i_wdata(sweep_r ? '0 : ecount_r + 1'b1)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (ecount_read) begin
+      ecount_sb_r <= ecount_read_sb;
+    end
+    if (ecount_fetch_r) begin
+      ecount_r <= ecount_rdata;
+    end
+  end
+
+  // Split a valid-count change into its decrement and increment
+  assign o_vdelta_ready = !sweep_r && !(dec_pending_r && inc_pending_r);
+  assign vdelta_take = i_vdelta_valid && o_vdelta_ready;
+  assign change_valid = dec_pending_r || inc_pending_r;
+  assign change_inc = !dec_pending_r;
+  assign change_sb = dec_pending_r ? dec_sb_r : inc_sb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (vdelta_take) begin
+      dec_sb_r <= i_vdelta.dec_sb;
+      inc_sb_r <= i_vdelta.inc_sb;
+      amount_r <= i_vdelta.amount;
+    end
+    if (change_valid) begin
+      fetch_inc_r    <= change_inc;
+      fetch_sb_r     <= change_sb;
+      fetch_amount_r <= amount_r;
+    end
+    if (fetch_valid_r) begin
+      update_inc_r    <= fetch_inc_r;
+      update_sb_r     <= fetch_sb_r;
+      update_amount_r <= fetch_amount_r;
+      update_read_r   <= vcount_rdata;
+    end
+  end
+
+  // Read, modify and write one count per cycle. The read data is registered
+  // before the add, so the two writes that follow a read are forwarded.
+  cfl_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(VCOUNT_W)
+  ) u_vcount_ram (
+      .i_clk  (i_clk),
+      .i_re   (change_valid),
+      .i_raddr(change_sb[SB_AW-1:0]),
+      .o_rdata(vcount_rdata),
+      .i_we   (sweep_r || update_valid_r),
+      .i_waddr(sweep_r ? sweep_index_r : update_sb_r[SB_AW-1:0]),
+      .i_wdata(sweep_r ? '0 : vcount_value)
+  );
+
+  always_comb begin
+    vcount_base = update_read_r;
+    if (older_valid_r && (older_sb_r == update_sb_r)) begin
+      vcount_base = older_value_r;
+    end
+    if (last_valid_r && (last_sb_r == update_sb_r)) begin
+      vcount_base = last_value_r;
+    end
+  end
+
+  assign vcount_value = update_inc_r ? vcount_base + VCOUNT_W'(update_amount_r) :
+      vcount_base - VCOUNT_W'(update_amount_r);
+
+  always_ff @(posedge i_clk) begin
+    if (update_valid_r) begin
+      last_sb_r    <= update_sb_r;
+      last_value_r <= vcount_value;
+      vcount_sb_r  <= update_sb_r;
+      vcount_r     <= vcount_value;
+    end
+    older_sb_r    <= last_sb_r;
+    older_value_r <= last_value_r;
+  end
+
+  assign o_vcount_valid = vcount_valid_r;
+  assign o_vcount_sb = vcount_sb_r;
+  assign o_vcount = vcount_r;
+
+  // Status outputs
+  assign o_free_count = free_count_r;
+  assign o_retired_count = retired_r;
+  assign o_read_only = read_only_r;
+  assign o_evt_erase = evt_erase_r;
+  assign o_evt_erase_fail = evt_erase_fail_r;
+  assign o_evt_retired = evt_retired_r;
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r          <= 1'b1;
+      sweep_index_r    <= '0;
+      pool_rd_r        <= '0;
+      pool_wr_r        <= '0;
+      pool_count_r     <= '0;
+      fill_pending_r   <= 1'b0;
+      stage_valid_r    <= '0;
+      stage_fail_r     <= '0;
+      erase_valid_r    <= 1'b0;
+      ecount_fetch_r   <= 1'b0;
+      ecount_update_r  <= 1'b0;
+      dec_pending_r    <= 1'b0;
+      inc_pending_r    <= 1'b0;
+      fetch_valid_r    <= 1'b0;
+      update_valid_r   <= 1'b0;
+      last_valid_r     <= 1'b0;
+      older_valid_r    <= 1'b0;
+      vcount_valid_r   <= 1'b0;
+      retired_r        <= '0;
+      read_only_r      <= 1'b0;
+      free_count_r     <= '0;
+      evt_erase_r      <= 1'b0;
+      evt_erase_fail_r <= 1'b0;
+      evt_retired_r    <= 1'b0;
+      for (int i = 0; i < STAGES; i++) begin
+        stage_sb_r[i]     <= '0;
+        stage_issued_r[i] <= '0;
+        stage_done_r[i]   <= '0;
+      end
+    end else begin
+      // Sweep
+      if (sweep_r) begin
+        sweep_index_r <= sweep_index_r + 1'b1;
+        if (32'(sweep_index_r) == SUPERBLOCKS - 1) begin
+          sweep_r <= 1'b0;
+        end
+      end
+
+      // Pool
+      if (pool_push) begin
+        pool_wr_r <= (32'(pool_wr_r) == SUPERBLOCKS - 1) ? '0 : pool_wr_r + 1'b1;
+      end
+      if (pool_fill) begin
+        pool_rd_r <= (32'(pool_rd_r) == SUPERBLOCKS - 1) ? '0 : pool_rd_r + 1'b1;
+      end
+      pool_count_r   <= pool_count_r + COUNT_W'(pool_push) - COUNT_W'(pool_fill);
+      fill_pending_r <= pool_fill;
+
+      // Stages
+      stage_valid_r  <= stage_valid_nxt;
+      stage_fail_r   <= stage_fail_nxt;
+      for (int i = 0; i < STAGES; i++) begin
+        stage_sb_r[i]     <= stage_sb_nxt[i];
+        stage_issued_r[i] <= stage_issued_nxt[i];
+        stage_done_r[i]   <= stage_done_nxt[i];
+      end
+      if (erase_load) begin
+        erase_valid_r <= 1'b1;
+      end else if (i_erase_ready) begin
+        erase_valid_r <= 1'b0;
+      end
+      ecount_fetch_r  <= ecount_read;
+      ecount_update_r <= ecount_fetch_r;
+
+      // Valid-count changes
+      if (vdelta_take) begin
+        dec_pending_r <= i_vdelta.dec_valid;
+        inc_pending_r <= i_vdelta.inc_valid;
+      end else if (dec_pending_r) begin
+        dec_pending_r <= 1'b0;
+      end else begin
+        inc_pending_r <= 1'b0;
+      end
+      fetch_valid_r <= change_valid;
+      update_valid_r <= fetch_valid_r;
+      last_valid_r <= update_valid_r;
+      older_valid_r <= last_valid_r;
+      vcount_valid_r <= update_valid_r;
+
+      // Status and events
+      retired_r <= retired_r + 11'(|retire);
+      read_only_r <= (12'(SUPERBLOCKS) - 12'(retired_r)) < (READ_ONLY_BASE + 12'(i_gc_reserve));
+      free_count_r <= free_count;
+      evt_erase_r <= |success;
+      evt_erase_fail_r <= i_erase_done_valid && i_erase_done.fail;
+      evt_retired_r <= |retire;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [STAGES-1:0][MAX_DIES-1:0] die_done_r;
+
+  // Track erase results per die, following the stages as they move
+  always_ff @(posedge i_clk) begin
+    logic [STAGES-1:0][MAX_DIES-1:0] updated;
+    if (!i_rst_n) begin
+      die_done_r <= '0;
+    end else begin
+      updated = die_done_r;
+      for (int i = 0; i < STAGES; i++) begin
+        if (hit[i]) begin
+          updated[i][i_erase_done.die] = 1'b1;
+        end
+      end
+      die_done_r <= '0;
+      if (keep[0]) begin
+        die_done_r[0] <= updated[0];
+        if (keep[1]) begin
+          die_done_r[1] <= updated[1];
+        end
+      end else if (keep[1]) begin
+        die_done_r[0] <= updated[1];
+      end
+    end
+  end
+
+  a_erase_die_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_erase_done_valid |-> 32'(i_erase_done.die) < DIES &&
+      !(hit[0] && die_done_r[0][i_erase_done.die]) && !(hit[1] && die_done_r[1][i_erase_done.die]))
+  else
+    $error(
+        "cfl_alloc_sb: second erase done for die %0d of superblock %0d",
+        i_erase_done.die,
+        i_erase_done.sb
+    );
+
+  // Parameters
+  a_read_only_reachable :
+  assert property (@(posedge i_clk) READ_ONLY_BASE <= 12'(SUPERBLOCKS))
+  else $error("cfl_alloc_sb: geometry is read-only from reset");
+
+  // Pool
+  a_pool_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pool_count_r) <= SUPERBLOCKS)
+  else $error("cfl_alloc_sb: pool overflow");
+
+  a_pool_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_fill |-> pool_count_r != '0)
+  else $error("cfl_alloc_sb: pool read while empty");
+
+  a_grant_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_open_grant))
+  else $error("cfl_alloc_sb: two streams granted one superblock");
+
+  a_grant_erased :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_erased)
+  else $error("cfl_alloc_sb: unerased superblock granted");
+
+  a_host_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_open_grant[HOST_STREAM] |-> free_count > 11'(i_gc_reserve))
+  else $error("cfl_alloc_sb: host stream took a reserve superblock");
+
+  // Erases
+  a_erase_done_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_erase_done_valid |-> |hit)
+  else $error("cfl_alloc_sb: erase done for superblock %0d not being erased", i_erase_done.sb);
+
+  a_erase_after_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_erase_valid |-> i_flash_live)
+  else $error("cfl_alloc_sb: erase before the flash side was seen idle");
+
+  a_erase_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_erase_valid && !i_erase_ready |=> o_erase_valid && $stable(
+      o_erase
+  ))
+  else $error("cfl_alloc_sb: erase request changed before it was taken");
+
+  a_ecount_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ecount_update_r |-> !(&ecount_r))
+  else $error("cfl_alloc_sb: erase count of superblock %0d wraps", ecount_sb_r);
+
+  // Valid counts
+  a_vcount_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_valid_r && !update_inc_r |-> vcount_base >= VCOUNT_W'(update_amount_r))
+  else $error("cfl_alloc_sb: valid count of superblock %0d underflows", update_sb_r);
+
+  a_vcount_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_valid_r && update_inc_r |-> vcount_value <= VCOUNT_LIMIT &&
+      vcount_value >= vcount_base)
+  else $error("cfl_alloc_sb: valid count of superblock %0d overflows", update_sb_r);
+
+  a_vdelta_superblocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vdelta_take |-> (!i_vdelta.dec_valid || 32'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
+      (!i_vdelta.inc_valid || 32'(i_vdelta.inc_sb) < SUPERBLOCKS))
+  else $error("cfl_alloc_sb: valid-count change names a superblock past the pool");
+`endif
+
+endmodule

@@ -1,0 +1,589 @@
+// Open stream and die-group assembly
+module cfl_alloc_stream
+  import cfl_pkg::*;
+#(
+    parameter int STREAM = 0,
+    parameter int DIES = 8,
+    parameter int PLANES = 4,
+    parameter int PAGES = 1152,
+    parameter int MAP_PAGE_UNITS = 4,
+    parameter int TRACKERS = 4,
+    localparam int DG_UNITS = PLANES * UNITS_PER_PAGE,
+    localparam int TRACKER_W = $clog2(TRACKERS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_active,
+
+    // Superblock from the pool
+    output logic            o_open_req,
+    input  logic            i_open_grant,
+    input  logic [SB_W-1:0] i_open_sb,
+
+    // Data units
+    input  logic                   i_unit_valid,
+    output logic                   o_unit_ready,
+    input  logic   [    WBI_W-1:0] i_unit_reference,
+    input  logic   [    LBA_W-1:0] i_unit_lba,
+    input  bslot_t                 i_unit_slot,
+    input  logic                   i_unit_pad,
+    input  logic                   i_unit_hold,
+    output ppa_t                   o_unit_ppa,
+    output logic   [TRACKER_W-1:0] o_unit_tracker,
+    output logic   [          4:0] o_open_data_units,
+
+    // Map pages
+    input  logic                   i_map_valid,
+    output logic                   o_map_ready,
+    input  logic [      SEG_W-1:0] i_map_segment,
+    input  logic [META_SLOT_W-1:0] i_map_mslot,
+    output logic                   o_map_place_valid,
+    output logic [      SEG_W-1:0] o_map_place_segment,
+    output logic [META_SLOT_W-1:0] o_map_place_mslot,
+    output ppa_t                   o_map_place_ppa,
+
+    // Pad requests
+    input logic              i_pad_open_group,
+    input logic              i_pad_valid,
+    input logic [  SB_W-1:0] i_pad_sb,
+    input logic [PAGE_W-1:0] i_pad_page,
+    input logic [ DIE_W-1:0] i_pad_die,
+
+    // Full die group
+    output logic                              o_group_valid,
+    output logic   [     SB_W-1:0]            o_group_sb,
+    output logic   [   PAGE_W-1:0]            o_group_page,
+    output logic   [    DIE_W-1:0]            o_group_die,
+    output logic   [TRACKER_W-1:0]            o_group_tracker,
+    output oob_t   [ DG_UNITS-1:0]            o_group_oob,
+    output bslot_t [ DG_UNITS-1:0]            o_group_slot,
+    output logic   [ DG_UNITS-1:0][WBI_W-1:0] o_group_reference,
+    input  logic                              i_group_pop,
+
+    // Summary stream
+    output logic              o_summary_valid,
+    input  logic              i_summary_ready,
+    output logic [BEAT_W-1:0] o_summary_data,
+    output logic              o_summary_last,
+    input  logic              i_summary_accepted,
+
+    // Program done and CAS bookkeeping
+    input logic                 i_done_valid,
+    input logic [TRACKER_W-1:0] i_done_tracker,
+    input logic                 i_done_summary,
+    input logic                 i_cas_owed_valid,
+    input logic [TRACKER_W-1:0] i_cas_owed_tracker,
+    input logic                 i_cas_answered_valid,
+    input logic [TRACKER_W-1:0] i_cas_answered_tracker,
+
+    // Closing
+    output logic            o_close_valid,
+    output logic [SB_W-1:0] o_close_sb,
+    input  logic            i_close_ready
+);
+
+  localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
+  localparam int OFFSET_W = ($clog2(UNITS) > 10) ? $clog2(UNITS) : 11;
+  localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(UNITS - 1);
+  localparam int POSITION_W = $clog2(DG_UNITS);
+  localparam int PENDING_W = 8;
+  localparam int OWED_W = WBI_W + 1;
+  localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT =
+      SLOT_IDX_W'((MSLOT_SUMMARY_BASE + STREAM) * UNITS_PER_PAGE);
+  localparam logic [SLOT_IDX_W-1:0] PAD_SLOT = SLOT_IDX_W'(MSLOT_PAD * UNITS_PER_PAGE);
+
+  // Write point
+  logic open_r;
+  logic open_nxt;
+  logic [SB_W-1:0] sb_r;
+  logic [SB_W-1:0] sb_nxt;
+  logic [TRACKER_W-1:0] tracker_r;
+  logic [TRACKER_W-1:0] tracker_nxt;
+  logic [OFFSET_W-1:0] offset_r;
+  logic [OFFSET_W-1:0] offset_nxt;
+  logic [PAGE_W-1:0] page_r;
+  logic [PAGE_W-1:0] page_nxt;
+  logic [DIE_W-1:0] die_r;
+  logic [DIE_W-1:0] die_nxt;
+  logic [PLANE_W-1:0] plane_r;
+  logic [PLANE_W-1:0] plane_nxt;
+  logic [UNIT_W-1:0] unit_r;
+  logic [UNIT_W-1:0] unit_nxt;
+  logic [POSITION_W-1:0] position;
+  logic [9:0] group_index;
+  logic group_end;
+  logic sb_end;
+  logic at_summary;
+  logic plane_page_summary;
+  logic group_started;
+
+  // Placement choice
+  logic moving;
+  logic room;
+  logic map_needs_pad;
+  logic place_summary;
+  logic place_map_rest;
+  logic place_pad;
+  logic place_map_first;
+  logic place_data;
+  logic place_any;
+  oob_t unit_oob;
+  bslot_t unit_slot;
+  logic [WBI_W-1:0] unit_reference;
+  logic [31:0] unit_word;
+
+  // Assembly and ready group
+  oob_t assembly_oob_r[DG_UNITS];
+  bslot_t assembly_slot_r[DG_UNITS];
+  logic [WBI_W-1:0] assembly_reference_r[DG_UNITS];
+  logic assembly_full_r;
+  logic [SB_W-1:0] assembly_sb_r;
+  logic [PAGE_W-1:0] assembly_page_r;
+  logic [DIE_W-1:0] assembly_die_r;
+  logic [TRACKER_W-1:0] assembly_tracker_r;
+  logic assembly_summary_r;
+  logic [4:0] assembly_data_r;
+  logic ready_valid_r;
+  logic ready_summary_r;
+  logic [SB_W-1:0] ready_sb_r;
+  logic [PAGE_W-1:0] ready_page_r;
+  logic [DIE_W-1:0] ready_die_r;
+  logic [TRACKER_W-1:0] ready_tracker_r;
+  oob_t ready_oob_r[DG_UNITS];
+  bslot_t ready_slot_r[DG_UNITS];
+  logic [WBI_W-1:0] ready_reference_r[DG_UNITS];
+
+  // Padding and map pages
+  logic pad_pending_r;
+  logic pad_hit;
+  logic pad_ppa_match;
+  logic map_active_r;
+  logic [UNIT_W-1:0] map_unit_r;
+  logic [SEG_W-1:0] map_segment_r;
+  logic [META_SLOT_W-1:0] map_mslot_r;
+  logic map_place_valid_r;
+  logic [SEG_W-1:0] map_place_segment_r;
+  logic [META_SLOT_W-1:0] map_place_mslot_r;
+  ppa_t map_place_ppa_r;
+
+  // Trackers
+  logic [TRACKERS-1:0] tracker_valid_r;
+  logic [TRACKERS-1:0] tracker_full_r;
+  logic [SB_W-1:0] tracker_sb_r[TRACKERS];
+  logic [PENDING_W-1:0] groups_pending_r[TRACKERS];
+  logic [OWED_W-1:0] cas_owed_r[TRACKERS];
+  logic [TRACKERS-1:0] tracker_free;
+  logic [TRACKER_W-1:0] free_tracker;
+  logic [TRACKERS-1:0] close_candidate;
+  logic [TRACKER_W-1:0] close_tracker;
+  logic close_take;
+
+  // Summary streaming
+  logic summary_reading;
+  logic summary_wait_r;
+  logic summary_busy_r;
+
+  function automatic logic [TRACKER_W-1:0] first_set(input logic [TRACKERS-1:0] bits);
+    first_set = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        first_set = TRACKER_W'(i);
+      end
+    end
+  endfunction
+
+  // Locate the write point
+  assign position = POSITION_W'(32'(plane_r) * UNITS_PER_PAGE + 32'(unit_r));
+  assign group_index = 10'(offset_r >> 10);
+  assign group_end = (plane_r == PLANE_W'(PLANES - 1)) && (unit_r == UNIT_W'(UNITS_PER_PAGE - 1));
+  assign sb_end = offset_r == LAST_OFFSET;
+  assign at_summary = (offset_r[9:0] == 10'h3ff) || sb_end;
+  assign plane_page_summary = (offset_r[9:2] == 8'hff) ||
+      (offset_r[OFFSET_W-1:2] == LAST_OFFSET[OFFSET_W-1:2]);
+  assign group_started = open_r && ({plane_r, unit_r} != '0);
+
+  // Choose what to place
+  assign moving = assembly_full_r && !ready_valid_r;
+  assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
+  assign map_needs_pad = (MAP_PAGE_UNITS == 4) && ((unit_r != '0) || plane_page_summary);
+  assign place_summary = room && at_summary && !summary_busy_r;
+  assign place_map_rest = room && !at_summary && map_active_r;
+  assign place_pad = room && !at_summary && !map_active_r &&
+      (pad_pending_r || (i_map_valid && map_needs_pad));
+  assign place_map_first = room && !at_summary && !map_active_r && !pad_pending_r &&
+      i_map_valid && !map_needs_pad;
+  assign place_data = room && !at_summary && !map_active_r && !pad_pending_r && !i_map_valid &&
+      i_unit_valid && !i_unit_hold;
+  assign place_any = place_summary || place_map_rest || place_pad || place_map_first || place_data;
+  assign o_map_ready = place_map_first;
+  assign o_unit_ready = place_data;
+  assign o_unit_ppa = '{sb: sb_r, page: page_r, die: die_r, plane: plane_r, unit: unit_r};
+  assign o_unit_tracker = tracker_r;
+  assign o_open_data_units = assembly_data_r;
+
+  // Form the placed unit
+  always_comb begin
+    unit_oob       = '{kind: OOB_PAD, lba: '0};
+    unit_slot      = '{pool: POOL_META, index: PAD_SLOT};
+    unit_reference = '0;
+    if (place_summary) begin
+      unit_oob  = '{kind: OOB_SUMMARY, lba: LBA_W'({sb_r, group_index})};
+      unit_slot = '{pool: POOL_META, index: SUMMARY_SLOT};
+    end else if (place_map_rest) begin
+      unit_oob       = '{kind: OOB_MAP, lba: LBA_W'(map_segment_r)};
+      unit_slot      = '{pool: POOL_META, index: SLOT_IDX_W'({map_mslot_r, map_unit_r})};
+      unit_reference = WBI_W'(map_mslot_r);
+    end else if (place_map_first) begin
+      unit_oob       = '{kind: OOB_MAP, lba: LBA_W'(i_map_segment)};
+      unit_slot      = '{pool: POOL_META, index: SLOT_IDX_W'({i_map_mslot, 2'd0})};
+      unit_reference = WBI_W'(i_map_mslot);
+    end else if (place_data) begin
+      unit_oob       = '{kind: OOB_DATA, lba: i_unit_lba};
+      unit_slot      = i_unit_slot;
+      unit_reference = i_unit_reference;
+    end
+  end
+
+  assign unit_word = {unit_oob.kind, 3'd0, unit_oob.lba};
+
+  // Open a superblock when there is work for it
+  assign tracker_free = ~tracker_valid_r;
+  assign free_tracker = first_set(tracker_free);
+  assign o_open_req = i_active && !open_r && (|tracker_free) &&
+      ((i_unit_valid && !i_unit_hold) || i_map_valid);
+
+  // Advance the write point in multi-plane order
+  always_comb begin
+    open_nxt    = open_r;
+    sb_nxt      = sb_r;
+    tracker_nxt = tracker_r;
+    offset_nxt  = offset_r;
+    page_nxt    = page_r;
+    die_nxt     = die_r;
+    plane_nxt   = plane_r;
+    unit_nxt    = unit_r;
+    if (i_open_grant) begin
+      open_nxt    = 1'b1;
+      sb_nxt      = i_open_sb;
+      tracker_nxt = free_tracker;
+      offset_nxt  = '0;
+      page_nxt    = '0;
+      die_nxt     = '0;
+      plane_nxt   = '0;
+      unit_nxt    = '0;
+    end else if (place_any) begin
+      offset_nxt = offset_r + 1'b1;
+      unit_nxt   = unit_r + 1'b1;
+      if (unit_r == UNIT_W'(UNITS_PER_PAGE - 1)) begin
+        plane_nxt = (plane_r == PLANE_W'(PLANES - 1)) ? '0 : plane_r + 1'b1;
+      end
+      if (group_end) begin
+        if (die_r == DIE_W'(DIES - 1)) begin
+          die_nxt  = '0;
+          page_nxt = page_r + 1'b1;
+        end else begin
+          die_nxt = die_r + 1'b1;
+        end
+      end
+      if (sb_end) begin
+        open_nxt   = 1'b0;
+        offset_nxt = '0;
+        page_nxt   = '0;
+        die_nxt    = '0;
+        plane_nxt  = '0;
+        unit_nxt   = '0;
+      end
+    end
+  end
+
+  // Fill the assembly and hand full groups on
+  always_ff @(posedge i_clk) begin
+    if (place_any) begin
+      assembly_oob_r[position]       <= unit_oob;
+      assembly_slot_r[position]      <= unit_slot;
+      assembly_reference_r[position] <= unit_reference;
+    end
+    if (place_any && group_end) begin
+      assembly_sb_r      <= sb_r;
+      assembly_page_r    <= page_r;
+      assembly_die_r     <= die_r;
+      assembly_tracker_r <= tracker_r;
+    end
+    if (moving) begin
+      ready_oob_r       <= assembly_oob_r;
+      ready_slot_r      <= assembly_slot_r;
+      ready_reference_r <= assembly_reference_r;
+      ready_sb_r        <= assembly_sb_r;
+      ready_page_r      <= assembly_page_r;
+      ready_die_r       <= assembly_die_r;
+      ready_tracker_r   <= assembly_tracker_r;
+    end
+  end
+
+  // A group that carries a summary waits until the summary stream has been accepted
+  assign o_group_valid = ready_valid_r && !(ready_summary_r && summary_wait_r);
+  assign o_group_sb = ready_sb_r;
+  assign o_group_page = ready_page_r;
+  assign o_group_die = ready_die_r;
+  assign o_group_tracker = ready_tracker_r;
+
+  for (genvar u = 0; u < DG_UNITS; u++) begin : g_group_unit
+    assign o_group_oob[u]       = ready_oob_r[u];
+    assign o_group_slot[u]      = ready_slot_r[u];
+    assign o_group_reference[u] = ready_reference_r[u];
+  end
+
+  // Pad the open die group on request
+  assign pad_ppa_match = i_pad_valid && (i_pad_sb == sb_r) && (i_pad_page == page_r) &&
+      (i_pad_die == die_r);
+  assign pad_hit = (group_started && (i_pad_open_group || pad_ppa_match)) ||
+      (place_data && i_unit_pad);
+
+  // Report placed map pages
+  always_ff @(posedge i_clk) begin
+    if (place_map_first) begin
+      map_segment_r       <= i_map_segment;
+      map_mslot_r         <= i_map_mslot;
+      map_place_segment_r <= i_map_segment;
+      map_place_mslot_r   <= i_map_mslot;
+      map_place_ppa_r     <= o_unit_ppa;
+    end
+  end
+
+  assign o_map_place_valid   = map_place_valid_r;
+  assign o_map_place_segment = map_place_segment_r;
+  assign o_map_place_mslot   = map_place_mslot_r;
+  assign o_map_place_ppa     = map_place_ppa_r;
+
+  // Keep one tracker per superblock until it closes
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      close_candidate[t] = tracker_valid_r[t] && tracker_full_r[t] &&
+          (groups_pending_r[t] == '0) && (cas_owed_r[t] == '0);
+    end
+  end
+  assign close_tracker = first_set(close_candidate);
+  assign o_close_valid = |close_candidate;
+  assign o_close_sb = tracker_sb_r[close_tracker];
+  assign close_take = o_close_valid && i_close_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tracker_valid_r <= '0;
+      tracker_full_r  <= '0;
+      for (int t = 0; t < TRACKERS; t++) begin
+        groups_pending_r[t] <= '0;
+        cas_owed_r[t]       <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        groups_pending_r[t] <= groups_pending_r[t] +
+            PENDING_W'(place_any && group_end && (tracker_r == TRACKER_W'(t))) -
+            PENDING_W'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
+        cas_owed_r[t] <= cas_owed_r[t] +
+            OWED_W'(i_cas_owed_valid && (i_cas_owed_tracker == TRACKER_W'(t))) -
+            OWED_W'(i_cas_answered_valid && (i_cas_answered_tracker == TRACKER_W'(t)));
+        if (place_any && sb_end && (tracker_r == TRACKER_W'(t))) begin
+          tracker_full_r[t] <= 1'b1;
+        end
+        if (close_take && (close_tracker == TRACKER_W'(t))) begin
+          tracker_valid_r[t] <= 1'b0;
+        end
+        if (i_open_grant && (free_tracker == TRACKER_W'(t))) begin
+          tracker_valid_r[t] <= 1'b1;
+          tracker_full_r[t]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_open_grant) begin
+      tracker_sb_r[free_tracker] <= i_open_sb;
+    end
+  end
+
+  // Keep the P2L words of the open summary group
+  cfl_alloc_p2l #(
+      .STREAM(STREAM)
+  ) u_p2l (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_write         (place_any && !place_summary),
+      .i_write_offset  (offset_r[9:0]),
+      .i_write_word    (unit_word),
+      .i_start         (place_summary),
+      .i_start_position(offset_r[9:0]),
+      .i_start_word    ({OOB_SUMMARY, 10'd0, sb_r, group_index}),
+      .o_reading       (summary_reading),
+      .o_summary_valid (o_summary_valid),
+      .i_summary_ready (i_summary_ready),
+      .o_summary_data  (o_summary_data),
+      .o_summary_last  (o_summary_last)
+  );
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r             <= 1'b0;
+      sb_r               <= '0;
+      tracker_r          <= '0;
+      offset_r           <= '0;
+      page_r             <= '0;
+      die_r              <= '0;
+      plane_r            <= '0;
+      unit_r             <= '0;
+      assembly_full_r    <= 1'b0;
+      assembly_summary_r <= 1'b0;
+      assembly_data_r    <= '0;
+      ready_valid_r      <= 1'b0;
+      ready_summary_r    <= 1'b0;
+      pad_pending_r      <= 1'b0;
+      map_active_r       <= 1'b0;
+      map_unit_r         <= '0;
+      map_place_valid_r  <= 1'b0;
+      summary_wait_r     <= 1'b0;
+      summary_busy_r     <= 1'b0;
+    end else begin
+      open_r    <= open_nxt;
+      sb_r      <= sb_nxt;
+      tracker_r <= tracker_nxt;
+      offset_r  <= offset_nxt;
+      page_r    <= page_nxt;
+      die_r     <= die_nxt;
+      plane_r   <= plane_nxt;
+      unit_r    <= unit_nxt;
+
+      // Assembly and ready register
+      if (place_any && group_end) begin
+        assembly_full_r    <= 1'b1;
+        assembly_summary_r <= place_summary;
+        assembly_data_r    <= '0;
+      end else begin
+        if (moving) begin
+          assembly_full_r <= 1'b0;
+        end
+        assembly_data_r <= assembly_data_r + 5'(place_data);
+      end
+      if (moving) begin
+        ready_valid_r   <= 1'b1;
+        ready_summary_r <= assembly_summary_r;
+      end else if (i_group_pop) begin
+        ready_valid_r <= 1'b0;
+      end
+
+      // Padding ends with the die group
+      pad_pending_r <= (pad_pending_r || pad_hit) && !(place_any && group_end);
+
+      // Units 1 to 3 of a map page follow unit 0
+      if (place_map_first && MAP_PAGE_UNITS == 4) begin
+        map_active_r <= 1'b1;
+        map_unit_r   <= 2'd1;
+      end else if (place_map_rest) begin
+        map_unit_r <= map_unit_r + 1'b1;
+        if (map_unit_r == 2'd3) begin
+          map_active_r <= 1'b0;
+        end
+      end
+      map_place_valid_r <= place_map_first;
+
+      // Summary
+      if (place_summary) begin
+        summary_wait_r <= 1'b1;
+        summary_busy_r <= 1'b1;
+      end
+      if (i_summary_accepted) begin
+        summary_wait_r <= 1'b0;
+      end
+      if (i_done_valid && i_done_summary) begin
+        summary_busy_r <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [31:0] placed_units_r[TRACKERS];
+  logic [31:0] done_groups_r[TRACKERS];
+  logic [SB_W-1:0] issued_sb_r;
+  logic [31:0] issued_group_r;
+  logic issued_any_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        placed_units_r[t] <= '0;
+        done_groups_r[t]  <= '0;
+      end
+      issued_any_r <= 1'b0;
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (i_open_grant && (free_tracker == TRACKER_W'(t))) begin
+          placed_units_r[t] <= '0;
+          done_groups_r[t]  <= '0;
+        end else begin
+          placed_units_r[t] <= placed_units_r[t] + 32'(place_any && (tracker_r == TRACKER_W'(t)));
+          done_groups_r[t]  <= done_groups_r[t] + 32'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
+        end
+      end
+      if (i_group_pop) begin
+        issued_any_r   <= 1'b1;
+        issued_sb_r    <= ready_sb_r;
+        issued_group_r <= 32'(ready_page_r) * DIES + 32'(ready_die_r);
+      end
+    end
+  end
+
+  // Closing
+  a_close_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_take |-> placed_units_r[close_tracker] == UNITS &&
+      done_groups_r[close_tracker] * DG_UNITS == UNITS && cas_owed_r[close_tracker] == '0)
+  else
+    $error("cfl_alloc_stream %0d: superblock %0d closed with work outstanding", STREAM, o_close_sb);
+
+  a_pending_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid |-> tracker_valid_r[i_done_tracker] && groups_pending_r[i_done_tracker] != '0)
+  else $error("cfl_alloc_stream %0d: program done without a pending group", STREAM);
+
+  a_owed_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cas_answered_valid |-> tracker_valid_r[i_cas_answered_tracker] &&
+      (cas_owed_r[i_cas_answered_tracker] != '0 ||
+      (i_cas_owed_valid && i_cas_owed_tracker == i_cas_answered_tracker)))
+  else $error("cfl_alloc_stream %0d: CAS answer without an owed CAS", STREAM);
+
+  a_pending_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(&groups_pending_r[tracker_r]) && !(&cas_owed_r[tracker_r]))
+  else $error("cfl_alloc_stream %0d: tracker count overflow", STREAM);
+
+  // Programs of one superblock leave in placement order
+  a_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_group_pop && issued_any_r && ready_sb_r == issued_sb_r |->
+      32'(ready_page_r) * DIES + 32'(ready_die_r) == issued_group_r + 1)
+  else $error("cfl_alloc_stream %0d: die group issued out of placement order", STREAM);
+
+  a_group_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_group_pop && (!issued_any_r || ready_sb_r != issued_sb_r) |->
+      ready_page_r == '0 && ready_die_r == '0)
+  else $error("cfl_alloc_stream %0d: superblock starts past its first die group", STREAM);
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_pop |-> o_group_valid)
+  else $error("cfl_alloc_stream %0d: pop without a ready group", STREAM);
+
+  // Summary stream and P2L buffer
+  a_open_on_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_grant |-> o_open_req)
+  else $error("cfl_alloc_stream %0d: superblock granted without a request", STREAM);
+
+  a_map_page_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_map_first && MAP_PAGE_UNITS == 4 |-> unit_r == '0 && !plane_page_summary)
+  else $error("cfl_alloc_stream %0d: map page not aligned to a plane page", STREAM);
+`endif
+
+endmodule
