@@ -1,0 +1,35 @@
+rtl/cfl_pkg.sv
+rtl/cfl_map_pkg.sv
+rtl/cfl_ram_sp.sv
+rtl/cfl_ram_1r1w.sv
+rtl/cfl_cmd_arb.sv
+rtl/cfl_cmd_cam.sv
+rtl/cfl_cmd.sv
+rtl/cfl_map_banks.sv
+rtl/cfl_map_dir.sv
+rtl/cfl_map_epoch.sv
+rtl/cfl_map_fill.sv
+rtl/cfl_map_intake.sv
+rtl/cfl_map_mshr.sv
+rtl/cfl_map_pipe.sv
+rtl/cfl_map_resp.sv
+rtl/cfl_map_slots.sv
+rtl/cfl_map_waiters.sv
+rtl/cfl_map_wbt.sv
+rtl/cfl_map.sv
+rtl/cfl_alloc_mout.sv
+rtl/cfl_alloc_p2l.sv
+rtl/cfl_alloc_prog.sv
+rtl/cfl_alloc_sb.sv
+rtl/cfl_alloc_stream.sv
+rtl/cfl_alloc_wbuf.sv
+rtl/cfl_alloc.sv
+rtl/cfl_fsch_dieq.sv
+rtl/cfl_fsch_fifo.sv
+rtl/cfl_fsch_hdone.sv
+rtl/cfl_fsch_idfree.sv
+rtl/cfl_fsch_mergeq.sv
+rtl/cfl_fsch_optab.sv
+rtl/cfl_fsch.sv
+rtl/cfl_csr.sv
+rtl/cfl_top.sv

@@ -1,0 +1,561 @@
+// Curitiba-FTL top level
+module cfl_top
+  import cfl_pkg::*;
+#(
+    parameter int DIES = 8,
+    parameter int PLANES = 4,
+    parameter int PAGES = 1152,
+    parameter int SUPERBLOCKS = 1024,
+    parameter int USER_LBAS = 2 ** 27,
+    parameter int SEG_ENTRIES = 4096,
+    parameter int SEGMENTS = 32768,
+    parameter int MAP_PAGE_UNITS = 4,
+    parameter bit HOST_MAP_EN = 1'b1,
+    parameter bit COLD_STREAM_EN = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Host commands and responses
+    input  logic  i_cmd_valid,
+    output logic  o_cmd_ready,
+    input  hcmd_t i_cmd,
+    output logic  o_rsp_valid,
+    input  logic  i_rsp_ready,
+    output hrsp_t o_rsp,
+
+    // Flash descriptors and completions
+    output logic   o_fdesc_valid,
+    input  logic   i_fdesc_ready,
+    output fdesc_t o_fdesc,
+    input  logic   i_fcomp_valid,
+    output logic   o_fcomp_ready,
+    input  fcomp_t i_fcomp,
+    input  logic   i_flash_idle,
+
+    // Export stream
+    output logic              o_exp_tvalid,
+    // The export stream carries nothing until the host-held map is built in
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              i_exp_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [BEAT_W-1:0] o_exp_tdata,
+    output logic              o_exp_tlast,
+
+    // Metadata out stream
+    output logic                   o_mout_tvalid,
+    input  logic                   i_mout_tready,
+    output logic [     BEAT_W-1:0] o_mout_tdata,
+    output logic                   o_mout_tlast,
+    output logic [META_SLOT_W-1:0] o_mout_tdest,
+
+    // Metadata in stream
+    input  logic                   i_min_tvalid,
+    output logic                   o_min_tready,
+    input  logic [     BEAT_W-1:0] i_min_tdata,
+    input  logic                   i_min_tlast,
+    input  logic [META_SLOT_W-1:0] i_min_tid,
+
+    // APB4 registers
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic                  o_pready,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pslverr
+);
+
+  // Block state
+  cfg_t                        cfg;
+  logic                        block_ready;
+  logic                        flash_live;
+  logic                        read_only;
+  logic                        map_loss;
+  logic                        clear_map_loss;
+  logic                        sweep_done_map;
+  logic                        sweep_done_alloc;
+  logic                        sweep_done_fsch;
+  logic        [         10:0] free_count;
+  logic        [         10:0] retired_count;
+
+  // Unit requests and responses
+  logic                        ureq_valid;
+  logic                        ureq_ready;
+  mreq_t                       ureq;
+  logic                        ursp_valid;
+  mrsp_t                       ursp;
+  logic                        wake_valid;
+  logic        [    WBI_W-1:0] wake_wbi;
+  logic                        eleave_valid;
+  logic                        eleave_epoch;
+
+  // Write buffer
+  logic                        wba_valid;
+  logic                        wba_ready;
+  logic        [    LBA_W-1:0] wba_lba;
+  logic        [  HSLOT_W-1:0] wba_slot;
+  logic        [      WBI_W:0] wb_head;
+  logic        [      WBI_W:0] wb_tail;
+  logic                        padw_valid;
+  logic                        padw_ready;
+  logic        [    WBI_W-1:0] padw_wbi;
+  logic                        commit_valid;
+  logic        [    WBI_W-1:0] commit_wbi;
+
+  // Commit CAS and valid counts
+  logic                        acas_valid;
+  logic                        acas_ready;
+  cas_req_t                    acas;
+  logic                        acas_rsp_valid;
+  cas_rsp_t                    acas_rsp;
+  logic                        vdelta_valid;
+  logic                        vdelta_ready;
+  vdelta_t                     vdelta;
+
+  // Map writeback and padding
+  logic                        wbk_valid;
+  logic                        wbk_ready;
+  wbk_beat_t                   wbk;
+  logic                        wbk_place_valid;
+  wbk_place_t                  wbk_place;
+  logic                        wbk_done_valid;
+  wbk_done_t                   wbk_done;
+  logic                        padp_valid;
+  logic                        padp_ready;
+  ppa_t                        padp;
+
+  // Flash work
+  logic                        mrd_valid;
+  logic                        mrd_ready;
+  mrd_req_t                    mrd;
+  logic                        mrd_done_valid;
+  mrd_done_t                   mrd_done;
+  logic                        hrd_valid;
+  logic                        hrd_ready;
+  hrd_req_t                    hrd;
+  logic                        hrd_done_valid;
+  hrd_done_t                   hrd_done;
+  logic                        prog_valid;
+  logic                        prog_ready;
+  prog_req_t                   prog;
+  logic                        prog_evt_valid;
+  prog_evt_t                   prog_evt;
+  logic                        erase_valid;
+  logic                        erase_ready;
+  erase_req_t                  erase;
+  logic                        erase_done_valid;
+  erase_done_t                 erase_done;
+
+  // Counter events
+  logic                        evt_busy_tag;
+  logic                        evt_invalid;
+  logic                        evt_integrity;
+  logic                        evt_read_fail;
+  logic                        evt_write_unit;
+  logic                        evt_read_unit;
+  logic                        evt_fallback_disabled;
+  logic                        evt_map_read;
+  logic                        evt_map_writeback;
+  logic                        evt_stale_beat;
+  logic                        evt_prog_host;
+  logic                        evt_prog_map;
+  logic                        evt_prog_summary;
+  logic        [          4:0] evt_prog_pad_units;
+  logic                        evt_erase;
+  logic                        evt_prog_fail;
+  logic                        evt_erase_fail;
+  logic                        evt_retired;
+  logic                        evt_unknown;
+  logic                        evt_stale;
+
+  // Outputs toward the garbage collector and the host-held map, which are
+  // not instantiated yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        gcas_ready;
+  logic                        gcas_rsp_valid;
+  cas_rsp_t                    gcas_rsp;
+  logic                        gchk_ready;
+  logic                        gchk_rsp_valid;
+  logic        [GC_PEND_W-1:0] gchk_rsp_id;
+  logic                        gchk_rsp_live;
+  logic                        gmchk_ready;
+  logic                        gmchk_rsp_valid;
+  logic                        gmchk_rsp_live;
+  logic                        eflip_ready;
+  logic                        old_epoch_empty;
+  logic                        grd_ready;
+  logic                        grd_done_valid;
+  grd_done_t                   grd_done;
+  logic                        sb_closed_valid;
+  logic        [     SB_W-1:0] sb_closed_sb;
+  logic                        vcount_valid;
+  logic        [     SB_W-1:0] vcount_sb;
+  logic        [ VCOUNT_W-1:0] vcount;
+  logic                        dirty_valid;
+  logic        [    LBA_W-1:0] dirty_lba;
+  logic                        xrd_ready;
+  logic                        xrd_rsp_valid;
+  logic        [    LBA_W-1:0] xrd_rsp_lba;
+  l2p_t                        xrd_rsp_entry;
+  logic                        map_epoch;
+  logic                        rotate_valid;
+  logic        [    KEY_W-1:0] stage_key;
+  logic        [  NONCE_W-1:0] stage_nonce;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Command intake
+  cfl_cmd #(
+      .USER_LBAS(USER_LBAS)
+  ) u_cmd (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_block_ready          (block_ready),
+      .i_read_only            (read_only),
+      .i_cmd_valid            (i_cmd_valid),
+      .o_cmd_ready            (o_cmd_ready),
+      .i_cmd                  (i_cmd),
+      .o_rsp_valid            (o_rsp_valid),
+      .i_rsp_ready            (i_rsp_ready),
+      .o_rsp                  (o_rsp),
+      .o_ureq_valid           (ureq_valid),
+      .i_ureq_ready           (ureq_ready),
+      .o_ureq                 (ureq),
+      .i_ursp_valid           (ursp_valid),
+      .i_ursp                 (ursp),
+      .i_wake_valid           (wake_valid),
+      .i_wake_wbi             (wake_wbi),
+      .o_eleave_valid         (eleave_valid),
+      .o_eleave_epoch         (eleave_epoch),
+      .o_wba_valid            (wba_valid),
+      .i_wba_ready            (wba_ready),
+      .o_wba_lba              (wba_lba),
+      .o_wba_slot             (wba_slot),
+      .i_wb_head              (wb_head),
+      .i_wb_tail              (wb_tail),
+      .o_padw_valid           (padw_valid),
+      .i_padw_ready           (padw_ready),
+      .o_padw_wbi             (padw_wbi),
+      .o_hrd_valid            (hrd_valid),
+      .i_hrd_ready            (hrd_ready),
+      .o_hrd                  (hrd),
+      .i_hrd_done_valid       (hrd_done_valid),
+      .i_hrd_done             (hrd_done),
+      .o_evt_busy_tag         (evt_busy_tag),
+      .o_evt_invalid          (evt_invalid),
+      .o_evt_integrity        (evt_integrity),
+      .o_evt_read_fail        (evt_read_fail),
+      .o_evt_write_unit       (evt_write_unit),
+      .o_evt_read_unit        (evt_read_unit),
+      .o_evt_fallback_disabled(evt_fallback_disabled)
+  );
+
+  // Map cache and L2P pipeline
+  cfl_map #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .USER_LBAS     (USER_LBAS),
+      .SEG_ENTRIES   (SEG_ENTRIES),
+      .SEGMENTS      (SEGMENTS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+  ) u_map (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_sweep_done       (sweep_done_map),
+      .i_flash_live       (flash_live),
+      .i_ureq_valid       (ureq_valid),
+      .o_ureq_ready       (ureq_ready),
+      .i_ureq             (ureq),
+      .o_ursp_valid       (ursp_valid),
+      .o_ursp             (ursp),
+      .o_wake_valid       (wake_valid),
+      .o_wake_wbi         (wake_wbi),
+      .i_eleave_valid     (eleave_valid),
+      .i_eleave_epoch     (eleave_epoch),
+      .i_acas_valid       (acas_valid),
+      .o_acas_ready       (acas_ready),
+      .i_acas             (acas),
+      .o_acas_rsp_valid   (acas_rsp_valid),
+      .o_acas_rsp         (acas_rsp),
+      .o_commit_valid     (commit_valid),
+      .o_commit_wbi       (commit_wbi),
+      .o_vdelta_valid     (vdelta_valid),
+      .i_vdelta_ready     (vdelta_ready),
+      .o_vdelta           (vdelta),
+      .o_wbk_valid        (wbk_valid),
+      .i_wbk_ready        (wbk_ready),
+      .o_wbk              (wbk),
+      .i_wbk_place_valid  (wbk_place_valid),
+      .i_wbk_place        (wbk_place),
+      .i_wbk_done_valid   (wbk_done_valid),
+      .i_wbk_done         (wbk_done),
+      .o_padp_valid       (padp_valid),
+      .i_padp_ready       (padp_ready),
+      .o_padp             (padp),
+      .o_mrd_valid        (mrd_valid),
+      .i_mrd_ready        (mrd_ready),
+      .o_mrd              (mrd),
+      .i_mrd_done_valid   (mrd_done_valid),
+      .i_mrd_done         (mrd_done),
+      .i_min_tvalid       (i_min_tvalid),
+      .o_min_tready       (o_min_tready),
+      .i_min_tdata        (i_min_tdata),
+      .i_min_tlast        (i_min_tlast),
+      .i_min_tid          (i_min_tid),
+      .i_gcas_valid       (1'b0),
+      .o_gcas_ready       (gcas_ready),
+      .i_gcas             ('0),
+      .o_gcas_rsp_valid   (gcas_rsp_valid),
+      .o_gcas_rsp         (gcas_rsp),
+      .i_gchk_valid       (1'b0),
+      .o_gchk_ready       (gchk_ready),
+      .i_gchk_lba         ('0),
+      .i_gchk_ppa         ('0),
+      .i_gchk_id          ('0),
+      .o_gchk_rsp_valid   (gchk_rsp_valid),
+      .o_gchk_rsp_id      (gchk_rsp_id),
+      .o_gchk_rsp_live    (gchk_rsp_live),
+      .i_gmchk_valid      (1'b0),
+      .o_gmchk_ready      (gmchk_ready),
+      .i_gmchk_segment    ('0),
+      .i_gmchk_ppa        ('0),
+      .o_gmchk_rsp_valid  (gmchk_rsp_valid),
+      .o_gmchk_rsp_live   (gmchk_rsp_live),
+      .i_eflip_valid      (1'b0),
+      .o_eflip_ready      (eflip_ready),
+      .o_old_epoch_empty  (old_epoch_empty),
+      .o_dirty_valid      (dirty_valid),
+      .i_dirty_ready      (1'b1),
+      .o_dirty_lba        (dirty_lba),
+      .i_xrd_valid        (1'b0),
+      .o_xrd_ready        (xrd_ready),
+      .i_xrd_lba          ('0),
+      .o_xrd_rsp_valid    (xrd_rsp_valid),
+      .o_xrd_rsp_lba      (xrd_rsp_lba),
+      .o_xrd_rsp_entry    (xrd_rsp_entry),
+      .i_hjoin_valid      (1'b0),
+      .o_epoch            (map_epoch),
+      .o_map_loss         (map_loss),
+      .i_clear_map_loss   (clear_map_loss),
+      .o_evt_map_read     (evt_map_read),
+      .o_evt_map_writeback(evt_map_writeback),
+      .o_evt_stale_beat   (evt_stale_beat)
+  );
+
+  // Superblock allocator
+  cfl_alloc #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .USER_LBAS     (USER_LBAS),
+      .SEG_ENTRIES   (SEG_ENTRIES),
+      .SEGMENTS      (SEGMENTS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
+      .HOST_MAP_EN   (HOST_MAP_EN),
+      .COLD_STREAM_EN(COLD_STREAM_EN)
+  ) u_alloc (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg               (cfg),
+      .o_sweep_done        (sweep_done_alloc),
+      .i_flash_live        (flash_live),
+      .o_read_only         (read_only),
+      .o_free_count        (free_count),
+      .o_retired_count     (retired_count),
+      .i_wba_valid         (wba_valid),
+      .o_wba_ready         (wba_ready),
+      .i_wba_lba           (wba_lba),
+      .i_wba_slot          (wba_slot),
+      .o_wb_head           (wb_head),
+      .o_wb_tail           (wb_tail),
+      .i_padw_valid        (padw_valid),
+      .o_padw_ready        (padw_ready),
+      .i_padw_wbi          (padw_wbi),
+      .i_commit_valid      (commit_valid),
+      .i_commit_wbi        (commit_wbi),
+      .o_acas_valid        (acas_valid),
+      .i_acas_ready        (acas_ready),
+      .o_acas              (acas),
+      .i_acas_rsp_valid    (acas_rsp_valid),
+      .i_acas_rsp          (acas_rsp),
+      .i_vdelta_valid      (vdelta_valid),
+      .o_vdelta_ready      (vdelta_ready),
+      .i_vdelta            (vdelta),
+      .i_wbk_valid         (wbk_valid),
+      .o_wbk_ready         (wbk_ready),
+      .i_wbk               (wbk),
+      .o_wbk_place_valid   (wbk_place_valid),
+      .o_wbk_place         (wbk_place),
+      .o_wbk_done_valid    (wbk_done_valid),
+      .o_wbk_done          (wbk_done),
+      .i_padp_valid        (padp_valid),
+      .o_padp_ready        (padp_ready),
+      .i_padp              (padp),
+      .o_prog_valid        (prog_valid),
+      .i_prog_ready        (prog_ready),
+      .o_prog              (prog),
+      .i_prog_evt_valid    (prog_evt_valid),
+      .i_prog_evt          (prog_evt),
+      .o_erase_valid       (erase_valid),
+      .i_erase_ready       (erase_ready),
+      .o_erase             (erase),
+      .i_erase_done_valid  (erase_done_valid),
+      .i_erase_done        (erase_done),
+      .o_mout_tvalid       (o_mout_tvalid),
+      .i_mout_tready       (i_mout_tready),
+      .o_mout_tdata        (o_mout_tdata),
+      .o_mout_tlast        (o_mout_tlast),
+      .o_mout_tdest        (o_mout_tdest),
+      .i_gc_hold_host      (1'b0),
+      .o_sb_closed_valid   (sb_closed_valid),
+      .o_sb_closed_sb      (sb_closed_sb),
+      .o_vcount_valid      (vcount_valid),
+      .o_vcount_sb         (vcount_sb),
+      .o_vcount            (vcount),
+      .o_evt_prog_host     (evt_prog_host),
+      .o_evt_prog_map      (evt_prog_map),
+      .o_evt_prog_summary  (evt_prog_summary),
+      .o_evt_prog_pad_units(evt_prog_pad_units),
+      .o_evt_erase         (evt_erase),
+      .o_evt_prog_fail     (evt_prog_fail),
+      .o_evt_erase_fail    (evt_erase_fail),
+      .o_evt_retired       (evt_retired)
+  );
+
+  // Flash scheduler
+  cfl_fsch #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .USER_LBAS     (USER_LBAS),
+      .SEG_ENTRIES   (SEG_ENTRIES),
+      .SEGMENTS      (SEGMENTS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+  ) u_fsch (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .o_sweep_done      (sweep_done_fsch),
+      .o_flash_live      (flash_live),
+      .o_fdesc_valid     (o_fdesc_valid),
+      .i_fdesc_ready     (i_fdesc_ready),
+      .o_fdesc           (o_fdesc),
+      .i_fcomp_valid     (i_fcomp_valid),
+      .o_fcomp_ready     (o_fcomp_ready),
+      .i_fcomp           (i_fcomp),
+      .i_flash_idle      (i_flash_idle),
+      .i_hrd_valid       (hrd_valid),
+      .o_hrd_ready       (hrd_ready),
+      .i_hrd             (hrd),
+      .o_hrd_done_valid  (hrd_done_valid),
+      .o_hrd_done        (hrd_done),
+      .i_mrd_valid       (mrd_valid),
+      .o_mrd_ready       (mrd_ready),
+      .i_mrd             (mrd),
+      .o_mrd_done_valid  (mrd_done_valid),
+      .o_mrd_done        (mrd_done),
+      .i_grd_valid       (1'b0),
+      .o_grd_ready       (grd_ready),
+      .i_grd             ('0),
+      .o_grd_done_valid  (grd_done_valid),
+      .o_grd_done        (grd_done),
+      .i_prog_valid      (prog_valid),
+      .o_prog_ready      (prog_ready),
+      .i_prog            (prog),
+      .o_prog_evt_valid  (prog_evt_valid),
+      .o_prog_evt        (prog_evt),
+      .i_erase_valid     (erase_valid),
+      .o_erase_ready     (erase_ready),
+      .i_erase           (erase),
+      .o_erase_done_valid(erase_done_valid),
+      .o_erase_done      (erase_done),
+      .o_evt_unknown     (evt_unknown),
+      .o_evt_stale       (evt_stale)
+  );
+
+  // Registers and counters
+  cfl_csr #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
+      .HOST_MAP_EN   (HOST_MAP_EN),
+      .COLD_STREAM_EN(COLD_STREAM_EN)
+  ) u_csr (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_psel                  (i_psel),
+      .i_penable               (i_penable),
+      .i_pwrite                (i_pwrite),
+      .i_paddr                 (i_paddr),
+      .i_pwdata                (i_pwdata),
+      .i_pstrb                 (i_pstrb),
+      .i_pprot                 (i_pprot),
+      .o_pready                (o_pready),
+      .o_prdata                (o_prdata),
+      .o_pslverr               (o_pslverr),
+      .o_cfg                   (cfg),
+      .o_clear_map_loss        (clear_map_loss),
+      .i_sweep_done_map        (sweep_done_map),
+      .i_sweep_done_alloc      (sweep_done_alloc),
+      .i_sweep_done_fsch       (sweep_done_fsch),
+      .o_block_ready           (block_ready),
+      .i_flash_live            (flash_live),
+      .i_read_only             (read_only),
+      .i_map_loss              (map_loss),
+      .i_free_count            (free_count),
+      .i_retired_count         (retired_count),
+      .i_gc_active             (1'b0),
+      .i_key_state             (2'd0),
+      .i_gen_exhausted         (1'b0),
+      .i_epoch                 ('0),
+      .i_generation            ('0),
+      .o_rotate_valid          (rotate_valid),
+      .i_rotate_ready          (1'b0),
+      .o_stage_key             (stage_key),
+      .o_stage_nonce           (stage_nonce),
+      .i_evt_host_write_unit   (evt_write_unit),
+      .i_evt_host_read_unit    (evt_read_unit),
+      .i_evt_prog_host_units   (5'(evt_prog_host)),
+      .i_evt_prog_gc_units     ('0),
+      .i_evt_prog_map_units    (5'(evt_prog_map)),
+      .i_evt_prog_summary_units(5'(evt_prog_summary)),
+      .i_evt_prog_pad_units    (evt_prog_pad_units),
+      .i_evt_erase             (evt_erase),
+      .i_evt_fallback_tag      (1'b0),
+      .i_evt_fallback_subregion(1'b0),
+      .i_evt_fallback_dirty    (1'b0),
+      .i_evt_fallback_oob      (1'b0),
+      .i_evt_fallback_type     (1'b0),
+      .i_evt_fallback_disabled (evt_fallback_disabled),
+      .i_evt_gc_victim         (1'b0),
+      .i_evt_gc_relocation     (1'b0),
+      .i_evt_gc_cas_fail       (1'b0),
+      .i_evt_program_fail      (evt_prog_fail),
+      .i_evt_erase_fail        (evt_erase_fail),
+      .i_evt_read_fail         (evt_read_fail),
+      .i_evt_retired           (evt_retired),
+      .i_evt_unknown_completion(evt_unknown),
+      .i_evt_stale_drop        (evt_stale),
+      .i_evt_stale_beat        (evt_stale_beat),
+      .i_evt_busy_tag          (evt_busy_tag),
+      .i_evt_integrity         (evt_integrity),
+      .i_evt_map_loss_cleared  (1'b0),
+      .i_evt_map_read          (evt_map_read),
+      .i_evt_map_writeback     (evt_map_writeback),
+      .i_evt_invalid           (evt_invalid)
+  );
+
+  // Export stream stays idle without the host-held map
+  assign o_exp_tvalid = 1'b0;
+  assign o_exp_tdata  = '0;
+  assign o_exp_tlast  = 1'b0;
+
+endmodule
