@@ -208,7 +208,9 @@ Command acceptance
 ``o_cmd_ready`` is low in reset and during the RAM sweep that follows it,
 and high afterwards whenever the intake can take a command. A command whose
 tag is still in flight is taken and dropped without a response, and the
-busy-tag counter counts it. An illegal command takes its tag until its
+busy-tag counter counts it. A tag is in flight until its response has been
+accepted, so a command that arrives in the cycle its tag's response
+transfers is dropped too. An illegal command takes its tag until its
 INVALID response is accepted, and takes no hazard CAM entry. Legality is
 decided at acceptance:
 
@@ -219,8 +221,9 @@ decided at acceptance:
 * EXPORT and DEACTIVATE need ``lba < USER_LBAS``. Their subregion is
   ``lba >> 12``.
 
-WRITE and UNMAP accepted while the block is read-only complete at once with
-READ_ONLY and change nothing. READ, WRITE, UNMAP and HMREAD are split into
+Legality is checked first, so an illegal WRITE gets INVALID even while the
+block is read-only. WRITE and UNMAP accepted while the block is read-only
+complete at once with READ_ONLY and change nothing. READ, WRITE, UNMAP and HMREAD are split into
 units, one per LBA, at one unit per cycle, in acceptance order. Unit ``i``
 has LBA ``lba + i`` and host slot ``(slot + i) mod 4096``. The response of a
 tag goes out once all its units have completed. Responses of different tags
@@ -269,13 +272,15 @@ Entry      Action
 ========== ==================================================================
 MAPPED     A host read descriptor for the PPA into the unit's slot. The
            completion's OOB must be DATA with the unit's LBA, else the unit
-           has an integrity error. A failed unit read is a media error.
+           has an integrity error. A failed unit read is a media error, and
+           its OOB is not checked.
 UNMAPPED   A zero-fill descriptor (``FOP_ZERO``) into the unit's slot. It
            bypasses the die queues, and the flash side zeroes the slot.
 BUFFERED   The unit parks on the write-buffer entry, and the die group that
            holds the entry is padded, so the park lasts at most one program.
            When the entry's CAS has been answered the unit looks up again.
-LOST       The unit completes with a media error and no flash access.
+LOST       The unit completes with a media error and no flash access. It
+           is not counted as a read failure.
 ========== ==================================================================
 
 HMREAD follows the plain read path (counted as fallbacks of the disabled
@@ -316,15 +321,30 @@ oob        115:0    four ``oob_t``, unit 3 in the top field, programs only
 
 A PROGRAM is one multi-plane program of one whole die group, with every unit
 in ``unit_mask``. An ERASE lists every plane of one die (``unit_mask`` and
-``page`` zero). A READ lists one to ``PLANES`` plane pages of one die and
-page index, each with the units it reads. A ZERO has one beat with
-``unit_mask`` 1 and the destination in slot 0. Sequence numbers start at 1
-after reset and rise by one per PROGRAM.
+``page`` zero). A READ lists one to ``PLANES`` plane pages of one die, superblock and page
+index, each with the units it reads, in ascending plane order. Host reads
+that wait together on one die are merged into one READ when they share its
+superblock and page, and so are GC reads, but never reads of different
+classes, and never map reads. A ZERO has one beat with ``unit_mask`` 1 and
+the destination in slot 0.
+
+Sequence numbers start at 1 after reset and rise by one per die group in
+placement order. Programs of different dies can leave in another order, so
+the numbers rise strictly only within one die.
 
 The flash side executes the operations of one die in the order they were
 issued, except ZERO, which it completes without a die. The block keeps at
 most two operations outstanding per die, so the next one is queued while the
-current one runs. Programs of one die leave in placement order.
+current one runs. Programs of one die leave in placement order, and no
+program of a block leaves before the erase of that block has completed.
+
+Each die chooses its next operation by class: host read, map read, GC read,
+program, erase. Every class keeps a skip count, which rises each time the die
+issues another class while this one waits, and returns to zero when the
+class issues or has nothing waiting. A waiting class whose count has
+reached ``AGING_LIMIT`` is aged. The aged class with the largest count goes
+first, with ties to the higher class. Without an aged class the fixed order
+applies.
 
 Completions
 ~~~~~~~~~~~
@@ -347,8 +367,12 @@ ERASE       one ``FCK_DONE`` beat with ``fail[0]``, ``last`` 1
 
 ``o_fcomp_ready`` is low in reset and during the sweep and high afterwards,
 because follow-up work is queued from the operation table and never holds
-the completion stream. A completion whose ID is not outstanding is dropped
-and counted.
+the completion stream. A completion whose ID is not outstanding, or whose
+kind does not fit its operation (a TAKEN of a read, a second TAKEN, a READ
+beat of a plane that is not in the operation or was already reported), is
+dropped and counted as unknown. A READ operation ends with its beat that has
+``last`` set, and a PROGRAM ends with its DONE even if no TAKEN came. Fail
+bits of units outside a plane page's ``unit_mask`` are ignored.
 
 Metadata streams
 ~~~~~~~~~~~~~~~~
@@ -364,14 +388,17 @@ words in the same order:
 Word          Content
 ============= ================================================================
 0 to 1,022    the unit at group offset ``k``: kind in bits 31:30 (0 DATA,
-              1 MAP, 3 PAD, 2 for positions past the end of the superblock)
-              and LBA or segment in bits 26:0
+              1 MAP, 3 PAD) and LBA or segment in bits 26:0. The summary's
+              own position in a short last group holds the same word as
+              1,023, and positions past the end of the superblock hold
+              ``{2'd2, 30'd0}``
 1,023         ``{2'd2, 10'd0, sb, group}``
 ============= ================================================================
 
 A map read's page arrives on the metadata in stream, ``i_min_tid`` naming the
 slot, all of it before the read's completion. Beats for a slot that has no
-map read outstanding are dropped and counted.
+map read outstanding are dropped and counted as stale. A read that completes
+without failure but with beats missing is treated as a failed map read.
 
 Flash idle and reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -579,8 +606,12 @@ OOB PAD and point at metadata slot 19.
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
 count zero. The block keeps the first two superblocks of the pool erased
-ahead, so that no stream waits for an erase. A stream that needs a
-superblock takes the pool head. The host stream never takes one while the
+ahead, head first and die 0 first, so that no stream waits for an erase. A
+stream that needs a superblock takes the pool head once it is erased, with
+the GC stream first, then the cold stream, then the host stream. A summary
+group's summary is streamed out while its stream pauses, and a stream's next
+summary waits until the program of the previous one is done, because both
+use the stream's own metadata slot. The host stream never takes one while the
 pool holds ``GC_RESERVE`` or fewer superblocks, which only the GC and cold
 streams may use.
 
@@ -610,10 +641,14 @@ be padded and waits until its program is done and the directory updated,
 then reads the new page.
 
 Replacement is exact LRU over the 16 cache slots. The recency order is
-updated, in the map pipeline's order, by every request that reads or writes
-a slot and by every fill. The victim is the lowest-numbered invalid slot if
-there is one, else the least recently used slot that has no fill or
-writeback in progress. Clean and dirty slots are treated alike.
+updated, in the map pipeline's order, by every request that enters stage B
+(hits and replayed waiters). A fill makes no update of its own, because its
+first replayed waiter does. The victim is the lowest-numbered invalid slot
+that no MSHR holds, else the least recently used resident slot that no MSHR
+holds. A slot is held from its choice as a victim until its MSHR is freed.
+Clean and dirty slots are treated alike. A slot filled with LOST entries
+after a failed map read is dirty, so that its entries are written back
+rather than lost on eviction.
 
 Garbage collection and pacing
 -----------------------------
@@ -775,13 +810,19 @@ writeback table entries:
   waiter list,
 * the segment is resident and no MSHR exists: hit, the request proceeds,
 * otherwise a miss: a free MSHR is allocated, with a victim slot chosen by
-  the replacement rule, and the request is its first waiter. With no free
-  MSHR, or no free waiter entry, or no victim, the request waits in stage A
-  and the pipeline stalls behind it.
+  the replacement rule, and the request is its first waiter. A dirty victim
+  takes a writeback table entry in the same cycle, so a later miss to the
+  evicted segment finds it there. With no free MSHR, no free waiter entry,
+  no victim, or a dirty victim and a full writeback table, the request waits
+  in stage A and the pipeline stalls behind it. While the table is full, the
+  die group of every placed writeback is padded once, so the wait ends
+  after one program.
 
-A replayed waiter always proceeds as a hit. The MSHR is freed in the cycle
-its last waiter leaves stage A, and a new request for the segment that
-enters stage A after that cycle hits.
+A replayed waiter always proceeds as a hit. While an MSHR replays, from the
+cycle after its replay starts until its last waiter leaves stage A, no
+external request is decided, and MSHRs that are ready replay lowest index
+first. The MSHR is freed in the cycle its last waiter leaves stage A, and a
+new request for the segment that enters stage A after that cycle hits.
 
 Stage B (read). The slot's bank is read at the word holding the entry. If
 stage D writes the same bank in this cycle, stage B stalls one cycle.
@@ -789,13 +830,19 @@ stage D writes the same bank in this cycle, stage B stalls one cycle.
 Stage C (modify). The entry is selected. If stage D holds a write to the
 same slot and word, its data is forwarded. LOOKUP returns the entry and
 joins the epoch if it is MAPPED. WRITE stores BUFFERED(index), UNMAP stores
-UNMAPPED, and a CAS stores its new entry if the entry equals its expected
-value. Valid-count changes, commit reports, wakes (for a commit CAS, on
-success or failure) and CAS answers are produced here, in pipeline order.
-WRITE and UNMAP responses are queued behind their dirty-bit set.
+UNMAPPED, and a CAS stores its new entry if the whole entry equals its
+expected value. Valid-count changes, commit reports, wakes (for a commit
+CAS, on success or failure) and CAS answers are produced here, in pipeline
+order, and leave from registers one cycle later. The valid-count change is
+handed over in stage C, so it always reaches ``cfl_alloc`` before the CAS
+answer. WRITE and UNMAP responses, and the answers of GC CASes, are queued
+in order behind their dirty-bit set (a failed GC CAS sets no dirty bit).
+Stage C holds while the valid-count port is not ready or is taken by a
+directory update, and while the response queue is full.
 
-Stage D (write). A changed word is written to the bank and the slot is
-marked dirty.
+Stage D (write). The word is written to the bank and the slot is marked
+dirty by every WRITE, UNMAP and successful CAS, even when the value is
+unchanged.
 
 Fills and writebacks use the victim slot's own bank, which the pipeline
 never touches while it is being filled or streamed out. A fill completes
@@ -803,7 +850,14 @@ when the map read's completion arrives (or at once for a never-written
 segment, after the bank has been cleared), and the MSHR then replays its
 waiters in list order. A writeback completes when ``cfl_alloc`` reports its
 program done. The directory entry is then set to the new PPA, the valid
-counts move, and MSHRs waiting on that segment read the directory.
+counts move (the old superblock loses and the new one gains
+``MAP_PAGE_UNITS``), the table entry is freed, and MSHRs waiting on that
+segment read the directory. Each miss streams out its own dirty victim and
+finishes any wait on a writeback of its segment before it reads the
+directory. A map read is issued only after flash live.
+
+A join in the cycle of an epoch flip counts for the epoch before the flip.
+A map loss set in the same cycle as its clear stays set.
 
 Test geometry and test plan
 ---------------------------
