@@ -1,0 +1,171 @@
+# Curitiba-FTL build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := ci
+
+BUILD ?= build
+PYTHON ?= python3
+TOP := cfl_top
+FILELIST := rtl/cfl.f
+
+# Simulation models of the memory macros, one module a file
+MACRO_LIST := rtl/cfl_macros.f
+MACRO_FILES := $(if $(wildcard $(MACRO_LIST)),$(shell cat $(MACRO_LIST)))
+MACROS := $(basename $(notdir $(MACRO_FILES)))
+SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
+
+include rtl/configs.mk
+include tools/tools.mk
+
+.PHONY: ci lint test test-top test-map summary run-dirs model mutants mutants-ci clean
+
+ci: lint test elab $(if $(strip $(MUTANT_UNITS)),mutants-ci)
+
+clean:
+	rm -rf $(BUILD)
+
+# Lint every shipped configuration
+
+# Waivers for slang go here, each with its reason
+SLANG_WAIVERS :=
+
+LINT_VERILATOR := $(CONFIGS:%=lint-verilator-%)
+LINT_SLANG := $(CONFIGS:%=lint-slang-%)
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG)
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "== lint $* (Verilator)"
+	verilator --lint-only -Wall --quiet --top-module $(TOP) rtl/lint.vlt \
+	  $(SOURCES) $(addprefix -G,$(PARAMS_$*))
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "== lint $* (slang)"
+	slang -q --top $(TOP) -Wextra -Werror $(SLANG_WAIVERS) \
+	  $(SOURCES) $(addprefix -G,$(PARAMS_$*))
+
+# Testbenches
+
+BENCHES := top map
+
+top_DIR := dv/tests
+top_MODULES := $(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py))))
+top_TOPLEVEL ?= cfl_top
+top_DUT ?= cfl_top
+top_SOURCES ?= $(SOURCES) $(wildcard dv/tb/*.sv)
+top_PARAMS ?= $(PARAMS_test)
+
+map_DIR := dv/map_tb
+map_MODULES := $(sort $(basename $(notdir $(wildcard $(map_DIR)/test_map*.py))))
+map_TOPLEVEL ?= cfl_map
+map_DUT ?= cfl_map
+map_SOURCES ?= $(SOURCES) $(wildcard $(map_DIR)/*.sv)
+map_PARAMS ?= $(PARAMS_test)
+
+SIMS ?= $(SIM) verilator
+TESTS ?= $(top_MODULES) $(map_MODULES)
+SEED ?= 1
+TEST_TIMEOUT ?= 3600
+
+# A module takes SEED_<module> if set, else SEED
+seed_of = $(or $(SEED_$(1)),$(SEED))
+bench_of = $(firstword $(foreach bench,$(BENCHES),$(if $(filter $(1),$($(bench)_MODULES)),$(bench))))
+run_dirs = $(foreach module,$(1),$(foreach sim,$(SIMS),$(BUILD)/$(sim)/$(call bench_of,$(module))/$(module)))
+
+# Query cocotb once, on first use
+COCOTB_CONFIG := $(PYTHON) -m cocotb_tools.config
+COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $$(shell $(COCOTB_CONFIG) --lib-dir))$(COCOTB_LIB_DIR)
+COCOTB_SHARE = $(eval COCOTB_SHARE := $$(shell $(COCOTB_CONFIG) --share))$(COCOTB_SHARE)
+GPI_USERS = $(eval GPI_USERS := $$(shell $(COCOTB_CONFIG) --libpython);$$(shell $(COCOTB_CONFIG) --pygpi-entry-point))$(GPI_USERS)
+PYGPI_PYTHON_BIN = $(eval PYGPI_PYTHON_BIN := $$(shell $(COCOTB_CONFIG) --python-bin))$(PYGPI_PYTHON_BIN)
+
+# Run one test module and check its results: $(1) bench, $(2) module,
+# $(3) simulator, $(4) command, $(5) extra environment
+define run_cocotb
+@rm -rf $(BUILD)/$(3)/$(1)/$(2) && mkdir -p $(BUILD)/$(3)/$(1)/$(2)
+@echo "== $(2) on $(3), seed $(call seed_of,$(2))"
+@set +e; \
+COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) TOPLEVEL_LANG=verilog \
+COCOTB_RANDOM_SEED=$(call seed_of,$(2)) $(if $(TESTCASE),COCOTB_TEST_FILTER='$(TESTCASE)') \
+COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(3)/$(1)/$(2))/results.xml \
+PYTHONPATH=$(abspath $($(1)_DIR)):$(abspath dv)$(if $(PYTHONPATH),:$(PYTHONPATH)) \
+PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) GPI_USERS='$(GPI_USERS)' $(5) \
+timeout -k 10 $(TEST_TIMEOUT) $(4) 2>&1 | tee $(BUILD)/$(3)/$(1)/$(2)/sim.log; \
+echo $${PIPESTATUS[0]} > $(BUILD)/$(3)/$(1)/$(2)/status
+@$(PYTHON) dv/check_results.py $(BUILD)/$(3)/$(1)/$(2)
+endef
+
+# Targets of one module: $(1) bench, $(2) module
+define module_rules
+.PHONY: $(2) run-$(SIM)-$(2) run-verilator-$(2)
+$(2): $(SIMS:%=run-%-$(2))
+
+run-$(SIM)-$(2):
+	$$(call run_cocotb,$(1),$(2),$(SIM),$$(call sim_command,$$($(1)_SOURCES) $$(addprefix -G,$$($(1)_PARAMS)),$$($(1)_TOPLEVEL),$$(call seed_of,$(2)),$$($(1)_DUT)))
+
+run-verilator-$(2): verilator-$(1)
+	$$(call run_cocotb,$(1),$(2),verilator,$(BUILD)/verilator/$(1)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$$(call seed_of,$(2)),COCOTB_TRUST_INERTIAL_WRITES=1)
+endef
+$(foreach bench,$(BENCHES),$(foreach module,$($(bench)_MODULES),$(eval $(call module_rules,$(bench),$(module)))))
+
+# Refuse a bench without test modules unless TESTS picks the modules
+EMPTY_BENCHES := $(strip $(if $(filter file,$(origin TESTS)),$(foreach bench,$(BENCHES),$(if $($(bench)_MODULES),,$(bench)))))
+
+test: $(TESTS)
+	@$(if $(EMPTY_BENCHES),echo "no test modules in bench: $(EMPTY_BENCHES)"; exit 1)
+	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$(TESTS))
+
+test-top: $(top_MODULES)
+test-map: $(map_MODULES)
+$(BENCHES:%=test-%):
+	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$($(@:test-%=%)_MODULES))
+
+# Print the totals or the run folders of the selected modules without running them
+summary:
+	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$(TESTS))
+
+run-dirs:
+	@echo $(call run_dirs,$(TESTS))
+
+# Build one Verilator model a bench, with assertions on and unknown bits drawn at start
+VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal --timescale 1ns/1ps
+
+.PHONY: $(BENCHES:%=verilator-%)
+$(BENCHES:%=verilator-%): verilator-%:
+	@echo "== build $* bench (Verilator)"
+	@mkdir -p $(BUILD)/verilator/$*
+	verilator -cc --exe -Mdir $(BUILD)/verilator/$*/obj --top-module $($*_TOPLEVEL) \
+	  --vpi --public-flat-rw --prefix Vtop -o Vtop $(VERILATOR_TEST_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  rtl/lint.vlt $($*_SOURCES) $(addprefix -G,$($*_PARAMS)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp
+	$(MAKE) -s --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(shell nproc)) \
+	  -C $(BUILD)/verilator/$*/obj -f Vtop.mk > $(BUILD)/verilator/$*/build.log
+
+# Protocol models, outside CI
+
+MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
+MODEL_TIMEOUT := 300
+.PHONY: $(MODELS:%=model-%)
+
+model: $(MODELS:%=model-%)
+	@test -n "$(MODELS)" || { echo "no models in dv/murphi"; exit 1; }
+
+$(MODELS:%=model-%): model-%:
+	@mkdir -p $(BUILD)/murphi
+	@echo "== model $*"
+	rumur dv/murphi/$*.m -o $(BUILD)/murphi/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/murphi/$* $(BUILD)/murphi/$*.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD)/murphi/$* | tee $(BUILD)/murphi/$*.log
+
+# Mutants
+
+UNITS ?=
+MUTANT_UNITS ?=
+
+mutants:
+	bash dv/mutants/run.sh $(UNITS)
+
+mutants-ci:
+	bash dv/mutants/run.sh $(MUTANT_UNITS)

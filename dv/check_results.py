@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+"""Check cocotb results."""
+
+import argparse
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+PASSED = 0
+FAILED = 1
+NO_RESULTS = 2
+TIMED_OUT = 3
+
+# Exit status of timeout(1) when the limit is reached
+TIMEOUT_STATUS = 124
+
+
+def read_run(run_dir):
+    """Return (verdict, passed, failed, notes) for one run folder."""
+    run_dir = Path(run_dir)
+    status_file = run_dir / "status"
+    results_file = run_dir / "results.xml"
+    if not status_file.is_file():
+        return NO_RESULTS, 0, 1, ["never ran"]
+    status = int(status_file.read_text().strip() or -1)
+    if status == TIMEOUT_STATUS:
+        return TIMED_OUT, 0, 1, ["timed out"]
+    if not results_file.is_file() or results_file.stat().st_size == 0:
+        return NO_RESULTS, 0, 1, [f"no results, simulator exit {status}"]
+    try:
+        cases = ET.parse(results_file).getroot().iter("testcase")
+    except ET.ParseError as error:
+        return NO_RESULTS, 0, 1, [f"unreadable results: {error}"]
+
+    # Count cases, treating skipped ones as failures
+    passed = 0
+    notes = []
+    for case in cases:
+        name = f"{case.get('classname')}.{case.get('name')}"
+        bad = [child.tag for child in case if child.tag in ("failure", "error", "skipped")]
+        if bad:
+            notes.append(f"{name}: {bad[0]}")
+        else:
+            passed += 1
+    failed = len(notes)
+    if passed + failed == 0:
+        return NO_RESULTS, 0, 1, ["results hold no test case"]
+
+    # Count a nonzero exit with clean results as one more failure, because
+    # the simulator exits nonzero when an assertion of the design fails
+    if status != 0:
+        notes.append(f"simulator exit {status}, see sim.log")
+        failed += 1
+    return (FAILED if failed else PASSED), passed, failed, notes
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("runs", nargs="*", help="run folders holding status and results.xml")
+    parser.add_argument("--summary", action="store_true", help="print the totals of all runs last")
+    args = parser.parse_args()
+
+    verdict = PASSED
+    total_passed = 0
+    total_failed = 0
+    for run in args.runs:
+        run_verdict, passed, failed, notes = read_run(run)
+        verdict = max(verdict, run_verdict)
+        total_passed += passed
+        total_failed += failed
+        state = "PASS" if run_verdict == PASSED else "FAIL"
+        print(f"{state} {run}: {passed} passed, {failed} failed")
+        for note in notes:
+            print(f"    {note}")
+
+    if not args.runs:
+        print("no runs given")
+        verdict = NO_RESULTS
+    elif args.summary and total_passed + total_failed == 0:
+        verdict = NO_RESULTS
+    if args.summary:
+        print(f"{total_passed} passed, {total_failed} failed")
+    return verdict
+
+
+if __name__ == "__main__":
+    sys.exit(main())

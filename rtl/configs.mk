@@ -1,0 +1,11 @@
+# Shipped configurations
+
+CONFIGS := full test no_host_map no_cold_stream
+
+TEST_GEOMETRY := DIES=2 PLANES=2 PAGES=32 SUPERBLOCKS=64 USER_LBAS=24576 \
+  SEG_ENTRIES=1024 SEGMENTS=24 MAP_PAGE_UNITS=1
+
+PARAMS_full :=
+PARAMS_test := $(TEST_GEOMETRY)
+PARAMS_no_host_map := $(TEST_GEOMETRY) HOST_MAP_EN=0
+PARAMS_no_cold_stream := $(TEST_GEOMETRY) COLD_STREAM_EN=0
