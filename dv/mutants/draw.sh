@@ -38,8 +38,9 @@ SKIP = re.compile(r"^\s*(`|module\b|endmodule\b|package\b|endpackage\b|import\b|
                   r"|localparam\b|typedef\b|input\b|output\b|inout\b|logic\b|wire\b|reg\b|bit\b"
                   r"|int\b|integer\b|genvar\b|function\b|endfunction\b|task\b|endtask\b)")
 ASSERTION = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|endsequence)\b|\$(error|fatal|display)")
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*i_rst_n\s*\)\s*begin\b")
 # A nonblocking assignment: the first <= after a plain left-hand side
-NONBLOCKING = re.compile(r"^\s*\w+(\[[^\]]*\]|\.\w+)*\s*<=")
+NONBLOCKING = re.compile(r"^\s*\w+(\[(?:[^\[\]]|\[[^\]]*\])*\]|\.\w+)*\s*<=")
 
 
 def invert_condition(code):
@@ -109,6 +110,7 @@ for path in sys.argv[1:]:
     in_assertions = 0
     in_comment = False
     in_declaration = False
+    reset_depth = 0
     with open(path) as source:
         for number, text in enumerate(source, 1):
             text = text.rstrip("\n")
@@ -128,6 +130,17 @@ for path in sys.argv[1:]:
                 in_assertions -= stripped.startswith("`endif")
                 continue
             code = text.split("//", 1)[0].rstrip()
+
+            # Skip reset branches, which only load start values
+            if reset_depth == 0 and RESET_BRANCH.search(code):
+                reset_depth = 1
+                continue
+            if reset_depth:
+                for token in re.findall(r"\b(begin|end)\b", code):
+                    reset_depth += 1 if token == "begin" else -1
+                    if reset_depth == 0:
+                        break
+                continue
             if in_declaration:
                 in_declaration = ";" not in code
                 continue

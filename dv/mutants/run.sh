@@ -14,17 +14,12 @@ fi
 mkdir -p "$out"
 printf 'id\tverdict\tseconds\n' > "$out/results.tsv"
 
-ran=0
-bad=0
-exec 3< "$table"
-while IFS=$'\t' read -r -u 3 id unit class file line old new test waiver; do
-  [[ $id == id || $id == \#* || -z $id ]] && continue
-  [[ $# -gt 0 && " $* " != *" $unit "* ]] && continue
-  ran=$((ran + 1))
-  start=$SECONDS
+jobs=${MUTANT_JOBS:-$(nproc)}
 
-  # Copy the RTL and share the rest
-  dir=$out/$id
+# Apply one row to a copy of the RTL and run its test there
+run_row() {
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8 waiver=$9
+  local start=$SECONDS dir=$out/$id verdict current module testcase
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"
@@ -51,22 +46,44 @@ while IFS=$'\t' read -r -u 3 id unit class file line old new test waiver; do
       *) verdict=build-error ;;
     esac
   fi
-
-  # Count anything but a kill or a waived survivor as a failure
   if [[ $verdict == survived && -n $waiver ]]; then
     verdict="survived, waived: $waiver"
-  elif [[ $verdict != killed ]]; then
-    bad=$((bad + 1))
   fi
-  seconds=$((SECONDS - start))
-  printf '%s\t%s\t%s\n' "$id" "$verdict" "$seconds" >> "$out/results.tsv"
-  echo "$id $unit $class $file:$line $verdict (${seconds} s)"
+  printf '%s\t%s\t%s\n' "$id" "$verdict" "$((SECONDS - start))" > "$dir/verdict.tsv"
+  echo "$id $unit $class $file:$line $verdict ($((SECONDS - start)) s)"
+}
+
+# Run the selected rows, several at a time
+ids=()
+exec 3< "$table"
+while IFS=$'\t' read -r -u 3 id unit class file line old new test waiver; do
+  [[ $id == id || $id == \#* || -z $id ]] && continue
+  [[ $# -gt 0 && " $* " != *" $unit "* ]] && continue
+  ids+=("$id")
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  run_row "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" "$waiver" &
 done
 exec 3<&-
+wait
 
-if [[ $ran -eq 0 ]]; then
+if [[ ${#ids[@]} -eq 0 ]]; then
   echo "no mutant rows for: ${*:-any unit}"
   exit 1
 fi
-echo "$ran mutants, $((ran - bad)) killed or waived, $bad not"
+
+# Count anything but a kill or a waived survivor as a failure
+bad=0
+for id in "${ids[@]}"; do
+  if [[ -f $out/$id/verdict.tsv ]]; then
+    cat "$out/$id/verdict.tsv" >> "$out/results.tsv"
+    verdict=$(cut -f2 "$out/$id/verdict.tsv")
+  else
+    printf '%s\tno verdict\t0\n' "$id" >> "$out/results.tsv"
+    verdict="no verdict"
+  fi
+  [[ $verdict == killed || $verdict == "survived, waived:"* ]] || bad=$((bad + 1))
+done
+echo "${#ids[@]} mutants, $((${#ids[@]} - bad)) killed or waived, $bad not"
 [[ $bad -eq 0 ]]
