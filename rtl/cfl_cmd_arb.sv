@@ -75,6 +75,32 @@ module cfl_cmd_arb #(
   endproperty
   a_grant_requested :
   assert property (p_grant_requested);
+
+  // Count the grants a waiting requester has been passed over for. Round
+  // robin serves every steady requester within one turn of all the others.
+  logic [REQUESTERS-1:0][INDEX_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int index = 0; index < REQUESTERS; index++) begin
+        if (!i_request[index] || (i_advance && o_grant[index])) begin
+          passed_r[index] <= '0;
+        end else if (i_advance && o_valid) begin
+          passed_r[index] <= passed_r[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < REQUESTERS; index++) begin : g_fair
+    property p_fair;
+      @(posedge i_clk) disable iff (!i_rst_n) passed_r[index] < (INDEX_W + 1)'(REQUESTERS);
+    endproperty
+    a_fair :
+    assert property (p_fair);
+  end
 `endif
 
 endmodule
