@@ -113,9 +113,15 @@ $(foreach bench,$(BENCHES),$(foreach module,$($(bench)_MODULES),$(eval $(call mo
 # Refuse a bench without test modules unless TESTS picks the modules
 EMPTY_BENCHES := $(strip $(if $(filter file,$(origin TESTS)),$(foreach bench,$(BENCHES),$(if $($(bench)_MODULES),,$(bench)))))
 
-test: $(TESTS)
+test: test-model $(TESTS)
 	@$(if $(EMPTY_BENCHES),echo "no test modules in bench: $(EMPTY_BENCHES)"; exit 1)
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$(TESTS))
+
+# Unit tests of the reference model and the NAND model
+.PHONY: test-model
+test-model:
+	@echo "== model unit tests"
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-top: $(top_MODULES)
 test-map: $(map_MODULES)

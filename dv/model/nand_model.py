@@ -1,0 +1,686 @@
+"""NAND flash model behind the descriptor and completion ports."""
+
+from collections import deque
+from dataclasses import dataclass, field
+
+from .encodings import (BEATS_PER_UNIT, FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_NAMES,
+                        FOP_PROGRAM, FOP_READ, FOP_ZERO, L2P, L2P_BUFFERED, L2P_MAPPED,
+                        L2P_UNMAPPED, META_SLOTS, MSLOT_PAD, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE,
+                        OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY, POOL_GC, POOL_HOST, POOL_META,
+                        PPA, UNITS_PER_PAGE, WB_ENTRIES, Completion, Oob, split_beat,
+                        summary_header, summary_word)
+from .slots import PAD, ZERO, SlotError, describe
+
+
+class NandViolation(AssertionError):
+    """The block broke a rule of the flash interface."""
+
+
+# Array timing in clock cycles at 360 MHz
+READ_SINGLE_CYCLES = 26_640
+READ_MULTI_CYCLES = 31_680
+PROGRAM_CYCLES = 684_000
+ERASE_CYCLES = 5_400_000
+TRANSFER_CYCLES_PER_PLANE = 8_844
+
+
+@dataclass
+class Timing:
+    """Array times scaled by one common factor; a factor of zero gives zero latency."""
+
+    scale: float = 0.0
+
+    def cycles(self, base):
+        return int(round(base * self.scale))
+
+    @property
+    def zero_latency(self):
+        return self.scale == 0
+
+
+@dataclass
+class UnitRecord:
+    content: tuple
+    oob: Oob
+    seq: int
+    epoch: int
+
+
+@dataclass
+class FlashOp:
+    id: int
+    op: int
+    die: int
+    epoch: int
+    issued: int
+    beats: list = field(default_factory=list)
+    complete: bool = False
+    started: int = None
+    taken_at: int = None
+    done_at: int = None
+    taken_sent: bool = False
+    finished: bool = False
+    fail: int = 0
+    taken_contents: list = None
+
+    def name(self):
+        return f"{FOP_NAMES[self.op]} id={self.id} die={self.die}"
+
+
+class Block:
+    """One block index on one plane of one die."""
+
+    def __init__(self):
+        self.erased = False
+        self.bad = False
+        self.next_page = 0
+        self.pages = {}
+
+
+class NandModel:
+    def __init__(self, geometry, slots, timing=None, allow_erased_reads=False, log=None):
+        self.geometry = geometry
+        self.slots = slots
+        self.timing = timing or Timing()
+        self.allow_erased_reads = allow_erased_reads
+        self.log = log
+        self.blocks = {}
+        self.epoch = 0
+        self.programmed_sbs = set()
+        self.seqs_issued = set()
+        self.die_last_seq = [0] * geometry.dies
+        self.cycle = 0
+        self.in_flight = {}
+        self.partial = None
+        self.die_queues = [deque() for _ in range(geometry.dies)]
+        self.die_current = [None] * geometry.dies
+        self.outbox = deque()
+        self.paused = False
+        self.stall_programs = False
+        self.fail_program_rules = []
+        self.fail_erase_rules = []
+        self.fail_read_units = set()
+        self.corrupt_read_units = set()
+        self.summaries = {}
+        self.durable = {}
+        self.erase_progress = {}
+        self.counts = {"host": 0, "gc": 0, "map": 0, "summary": 0, "pad": 0, "erases": 0,
+                       "map_reads": 0, "programs": 0, "reads": 0, "zeros": 0,
+                       "program_fails": 0, "erase_fails": 0, "read_fails": 0}
+        self.on_descriptor = []
+        self.on_final = []
+        self.violations = []
+        self.history = deque(maxlen=8)
+
+    # Rule checks
+
+    def violation(self, message):
+        recent = "; ".join(self.history)
+        text = f"cycle {self.cycle}: {message} (last operations: {recent})"
+        self.violations.append(text)
+        raise NandViolation(text)
+
+    def block(self, die, plane, sb):
+        key = (die, plane, sb)
+        if key not in self.blocks:
+            self.blocks[key] = Block()
+        return self.blocks[key]
+
+    def _check_address(self, beat):
+        geometry = self.geometry
+        if beat.die >= geometry.dies:
+            self.violation(f"die {beat.die} out of range in {beat}")
+        if beat.plane >= geometry.planes:
+            self.violation(f"plane {beat.plane} out of range in {beat}")
+        if beat.sb >= geometry.superblocks:
+            self.violation(f"superblock {beat.sb} out of range in {beat}")
+        if beat.page >= geometry.pages:
+            self.violation(f"page {beat.page} out of range in {beat}")
+
+    def _check_slot(self, slot, beat):
+        if slot.pool == POOL_HOST:
+            return
+        if slot.pool == POOL_GC and slot.index < 16:
+            return
+        if slot.pool == POOL_META and slot.index < META_SLOTS * UNITS_PER_PAGE:
+            return
+        self.violation(f"bad buffer slot {slot} in {beat}")
+
+    # Descriptor intake
+
+    def descriptor(self, beat, cycle):
+        self.cycle = cycle
+        if self.partial is None:
+            if beat.id in self.in_flight:
+                self.violation(f"operation ID {beat.id} reused while "
+                               f"{self.in_flight[beat.id].name()} is in flight: {beat}")
+            self.partial = FlashOp(id=beat.id, op=beat.op, die=beat.die, epoch=self.epoch,
+                                   issued=cycle)
+        elif beat.id != self.partial.id or beat.op != self.partial.op:
+            self.violation(f"descriptor beats interleaved: {beat} inside {self.partial.name()}")
+        self.partial.beats.append(beat)
+        if len(self.partial.beats) > self.geometry.planes:
+            self.violation(f"{self.partial.name()} has more beats than planes")
+        if beat.last:
+            op = self.partial
+            self.partial = None
+            self._accept(op)
+
+    def _accept(self, op):
+        beats = op.beats
+        geometry = self.geometry
+        first = beats[0]
+        if op.op == FOP_ZERO:
+            if len(beats) != 1 or first.unit_mask != 1 or first.seq != 0:
+                self.violation(f"ZERO must be one beat with unit_mask 1 and seq 0: {first}")
+            if first.slots[0].pool != POOL_HOST:
+                self.violation(f"ZERO into a non-host slot: {first}")
+        else:
+            for beat in beats:
+                self._check_address(beat)
+                if beat.die != first.die:
+                    self.violation(f"{op.name()} spans dies: {beat}")
+            planes = [beat.plane for beat in beats]
+            if len(set(planes)) != len(planes):
+                self.violation(f"{op.name()} repeats a plane: {planes}")
+
+            # Count operations outstanding on the die
+            busy = [other for other in self.in_flight.values()
+                    if other.die == op.die and other.op != FOP_ZERO]
+            if len(busy) >= 2:
+                self.violation(f"{op.name()} is a third operation outstanding on die {op.die}: "
+                               + ", ".join(other.name() for other in busy))
+
+        if op.op == FOP_PROGRAM:
+            if len(beats) != geometry.planes:
+                self.violation(f"PROGRAM id={op.id} has {len(beats)} beats, "
+                               f"not one per plane")
+            for beat in beats:
+                if beat.unit_mask != 0xF:
+                    self.violation(f"PROGRAM beat without every unit: {beat}")
+                if beat.sb != first.sb or beat.page != first.page:
+                    self.violation(f"PROGRAM beats on different block or page: {beat}")
+                if beat.seq != first.seq:
+                    self.violation(f"PROGRAM beats with different seq: {beat}")
+                for slot in beat.slots:
+                    self._check_slot(slot, beat)
+            # Programs take sequence numbers in placement order, and dies issue in their own
+            # order, so a die may pass a number that another die issues later
+            if first.seq == 0 or first.seq in self.seqs_issued:
+                self.violation(f"PROGRAM seq {first.seq} is zero or already used")
+            if first.seq <= self.die_last_seq[op.die]:
+                self.violation(f"PROGRAM seq {first.seq} on die {op.die} after seq "
+                               f"{self.die_last_seq[op.die]}")
+            self.seqs_issued.add(first.seq)
+            self.die_last_seq[op.die] = first.seq
+            self.programmed_sbs.add(first.sb)
+            for other in self.in_flight.values():
+                if other.op == FOP_PROGRAM and other.die == op.die and \
+                        other.beats[0].sb == first.sb and other.beats[0].page == first.page:
+                    self.violation(f"second PROGRAM of die {op.die} sb {first.sb} page "
+                                   f"{first.page} while id={other.id} is outstanding")
+            self.counts["programs"] += 1
+        elif op.op == FOP_ERASE:
+            if len(beats) != geometry.planes:
+                self.violation(f"ERASE id={op.id} has {len(beats)} beats, not one per plane")
+            for beat in beats:
+                if beat.unit_mask != 0 or beat.page != 0 or beat.seq != 0:
+                    self.violation(f"ERASE beat with unit_mask, page or seq set: {beat}")
+                if beat.sb != first.sb:
+                    self.violation(f"ERASE beats on different blocks: {beat}")
+        elif op.op == FOP_READ:
+            for beat in beats:
+                if beat.page != first.page:
+                    self.violation(f"READ beats on different pages: {beat}")
+                if beat.unit_mask == 0:
+                    self.violation(f"READ beat with no unit: {beat}")
+                if beat.seq != 0:
+                    self.violation(f"READ beat with seq set: {beat}")
+                for unit in range(UNITS_PER_PAGE):
+                    if beat.unit_mask >> unit & 1:
+                        self._check_slot(beat.slots[unit], beat)
+            if any(beat.slots[unit].pool == POOL_META
+                   for beat in beats for unit in range(UNITS_PER_PAGE)
+                   if beat.unit_mask >> unit & 1):
+                self.counts["map_reads"] += 1
+            self.counts["reads"] += 1
+
+        op.complete = True
+        self.history.append(f"{op.name()} sb={first.sb} page={first.page} seq={first.seq} "
+                            f"at {self.cycle}")
+        self.in_flight[op.id] = op
+        for callback in self.on_descriptor:
+            callback(op)
+        if op.op == FOP_ZERO:
+            self.counts["zeros"] += 1
+            completion = Completion(id=op.id, kind=FCK_READ, last=1,
+                                    writes=[(first.slots[0], ZERO)])
+            self.outbox.append(("fcomp", completion, op, True))
+        else:
+            self.die_queues[op.die].append(op)
+        self.tick(self.cycle)
+
+    # Execution
+
+    def tick(self, cycle):
+        self.cycle = cycle
+        if self.paused:
+            return
+        for die in range(self.geometry.dies):
+            while True:
+                op = self.die_current[die]
+                if op is None:
+                    if not self.die_queues[die]:
+                        break
+                    head = self.die_queues[die][0]
+                    if head.op == FOP_PROGRAM and self.stall_programs:
+                        break
+                    op = self.die_queues[die].popleft()
+                    self._start(op)
+                    self.die_current[die] = op
+                if op.op == FOP_PROGRAM and not op.taken_sent:
+                    if op.taken_at > cycle:
+                        break
+                    self._program_taken(op)
+                if op.done_at > cycle:
+                    break
+                self._finish(op)
+                self.die_current[die] = None
+
+    def _start(self, op):
+        timing = self.timing
+        op.started = self.cycle
+        if op.op == FOP_PROGRAM:
+            transfer = timing.cycles(TRANSFER_CYCLES_PER_PLANE) * len(op.beats)
+            op.taken_at = self.cycle + transfer
+            op.done_at = op.taken_at + timing.cycles(PROGRAM_CYCLES)
+        elif op.op == FOP_READ:
+            base = READ_SINGLE_CYCLES if len(op.beats) == 1 else READ_MULTI_CYCLES
+            op.done_at = self.cycle + timing.cycles(base)
+        else:
+            op.done_at = self.cycle + timing.cycles(ERASE_CYCLES)
+
+    def _program_taken(self, op):
+        current = op.epoch == self.epoch
+        contents = []
+        for beat in op.beats:
+            for unit in range(UNITS_PER_PAGE):
+                slot = beat.slots[unit]
+                oob = beat.oobs[unit]
+                try:
+                    content = self.slots.get(slot)
+                except SlotError as error:
+                    self.violation(f"{op.name()}: {error}")
+                if current:
+                    self._check_program_unit(op, beat, unit, slot, oob, content)
+                if oob.kind == OOB_PAD:
+                    content = PAD
+                contents.append(content)
+        op.taken_contents = contents
+        op.taken_sent = True
+        self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_TAKEN, last=1), op, False))
+
+    def _check_program_unit(self, op, beat, unit, slot, oob, content):
+        geometry = self.geometry
+        offset = geometry.offset(beat.page, beat.die, beat.plane, unit)
+        where = f"{op.name()} sb={beat.sb} page={beat.page} plane={beat.plane} unit={unit}"
+        mslot = slot.index // UNITS_PER_PAGE
+        if geometry.is_summary_offset(offset) != (oob.kind == OOB_SUMMARY):
+            self.violation(f"{where}: OOB kind {oob.kind} at offset {offset}")
+        if oob.kind == OOB_DATA:
+            if slot.pool == POOL_META:
+                self.violation(f"{where}: DATA unit from metadata slot {slot.index}")
+            if content is None or content[0] != "D" or content[1] != oob.lba:
+                self.violation(f"{where}: DATA OOB LBA {oob.lba} but slot {slot.pool}:"
+                               f"{slot.index} holds {describe(content)}")
+        elif oob.kind == OOB_MAP:
+            if slot.pool != POOL_META or not MSLOT_WBT_BASE <= mslot < MSLOT_SUMMARY_BASE:
+                self.violation(f"{where}: MAP unit from slot {slot.pool}:{slot.index}")
+            if oob.lba >= geometry.segments:
+                self.violation(f"{where}: MAP unit of segment {oob.lba}")
+            if content is None or content[0] != "B":
+                self.violation(f"{where}: map page slot {mslot} never streamed out")
+            page_unit = slot.index % UNITS_PER_PAGE
+            self._check_map_unit(where, oob.lba, page_unit, content[1])
+        elif oob.kind == OOB_SUMMARY:
+            if slot.pool != POOL_META or not MSLOT_SUMMARY_BASE <= mslot < MSLOT_PAD:
+                self.violation(f"{where}: SUMMARY unit from slot {slot.pool}:{slot.index}")
+            sb = (oob.lba >> 10) & 0x3FF
+            group = oob.lba & 0x3FF
+            if sb != beat.sb or group != offset // 1024:
+                self.violation(f"{where}: SUMMARY OOB names sb {sb} group {group}")
+            if content is None or content[0] != "B":
+                self.violation(f"{where}: summary slot {mslot} never streamed out")
+            self.summaries[(beat.sb, group)] = (content[1], op.epoch)
+        else:
+            if slot.pool != POOL_META or mslot != MSLOT_PAD:
+                self.violation(f"{where}: PAD unit from slot {slot.pool}:{slot.index}")
+            if oob.lba != 0:
+                self.violation(f"{where}: PAD OOB with LBA {oob.lba}")
+
+    def _check_map_unit(self, where, segment, page_unit, beats):
+        geometry = self.geometry
+        entries_per_unit = BEATS_PER_UNIT * 4
+        for beat_index, beat in enumerate(beats):
+            for word_index, word in enumerate(split_beat(beat)):
+                entry_index = page_unit * entries_per_unit + beat_index * 4 + word_index
+                if entry_index >= geometry.seg_entries:
+                    continue
+                lba = segment * geometry.seg_entries + entry_index
+                entry = L2P.unpack(word)
+                if entry["reserved"]:
+                    self.violation(f"{where}: entry of LBA {lba} has reserved bits {word:#x}")
+                if lba >= geometry.user_lbas:
+                    if word:
+                        self.violation(f"{where}: entry of LBA {lba} past the user space "
+                                       f"is {word:#x}")
+                    continue
+                if entry["kind"] == L2P_UNMAPPED and entry["value"]:
+                    self.violation(f"{where}: UNMAPPED entry of LBA {lba} with value {word:#x}")
+                elif entry["kind"] == L2P_BUFFERED and entry["value"] >= WB_ENTRIES:
+                    self.violation(f"{where}: BUFFERED entry of LBA {lba} is {word:#x}")
+                elif entry["kind"] == L2P_MAPPED:
+                    ppa = PPA.unpack(entry["value"])
+                    record = self.unit_at(ppa["die"], ppa["plane"], ppa["sb"], ppa["page"],
+                                          ppa["unit"])
+                    if record is None or record.oob.kind != OOB_DATA or record.oob.lba != lba:
+                        found = "nothing" if record is None else \
+                            f"OOB kind {record.oob.kind} LBA {record.oob.lba}"
+                        self.violation(f"{where}: entry of LBA {lba} maps to {ppa}, "
+                                       f"which holds {found}")
+
+    def _finish(self, op):
+        op.finished = True
+        if op.op == FOP_PROGRAM:
+            self._program_done(op)
+        elif op.op == FOP_ERASE:
+            self._erase_done(op)
+        else:
+            self._read_done(op)
+
+    def _program_done(self, op):
+        first = op.beats[0]
+        failing = any(rule(op) for rule in self.fail_program_rules)
+        for beat in op.beats:
+            block = self.block(beat.die, beat.plane, beat.sb)
+            if block.bad:
+                self.violation(f"{op.name()}: program of retired block {beat.sb}")
+            if not block.erased:
+                self.violation(f"{op.name()}: program of unerased block sb {beat.sb} "
+                               f"die {beat.die} plane {beat.plane}")
+            if beat.page != block.next_page:
+                self.violation(f"{op.name()}: program of page {beat.page} of sb {beat.sb} "
+                               f"die {beat.die} plane {beat.plane}, next in order is "
+                               f"{block.next_page}")
+            block.next_page = beat.page + 1
+        if failing:
+            op.fail = 1
+            self.counts["program_fails"] += 1
+            for beat in op.beats:
+                self.block(beat.die, beat.plane, beat.sb).pages[beat.page] = "failed"
+        else:
+            contents = iter(op.taken_contents)
+            for beat in op.beats:
+                records = []
+                for unit in range(UNITS_PER_PAGE):
+                    records.append(UnitRecord(next(contents), beat.oobs[unit], first.seq,
+                                              op.epoch))
+                self.block(beat.die, beat.plane, beat.sb).pages[beat.page] = records
+        self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_DONE, last=1, fail=op.fail),
+                            op, True))
+
+    def _erase_done(self, op):
+        first = op.beats[0]
+        failing = any(rule(op) for rule in self.fail_erase_rules)
+        if failing:
+            op.fail = 1
+            self.counts["erase_fails"] += 1
+        for beat in op.beats:
+            block = self.block(beat.die, beat.plane, beat.sb)
+            if block.bad:
+                self.violation(f"{op.name()}: erase of retired block {beat.sb}")
+            for records in block.pages.values():
+                if isinstance(records, list):
+                    for record in records:
+                        self._forget(record)
+            block.pages = {}
+            block.next_page = 0
+            block.erased = not failing
+        self.summaries.pop((first.sb, 0), None)
+        self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_DONE, last=1, fail=op.fail),
+                            op, True))
+
+    def _forget(self, record):
+        content = record.content
+        if content and content[0] == "D" and content in self.durable:
+            self.durable[content] -= 1
+            if self.durable[content] <= 0:
+                del self.durable[content]
+
+    def _read_done(self, op):
+        meta_units = []
+        beats_out = []
+        for index, beat in enumerate(op.beats):
+            oobs = []
+            writes = []
+            fail = 0
+            seq = 0
+            block = self.block(beat.die, beat.plane, beat.sb)
+            records = block.pages.get(beat.page)
+            for unit in range(UNITS_PER_PAGE):
+                if not beat.unit_mask >> unit & 1:
+                    oobs.append(Oob(0, 0))
+                    continue
+                key = (beat.die, beat.plane, beat.sb, beat.page, unit)
+                if not isinstance(records, list):
+                    state = "failed" if records == "failed" else "erased or unwritten"
+                    if not self.allow_erased_reads:
+                        self.violation(f"{op.name()}: read of {state} page sb {beat.sb} page "
+                                       f"{beat.page} die {beat.die} plane {beat.plane}")
+                    oobs.append(Oob(3, (1 << 27) - 1))
+                    fail |= 1 << unit
+                    content = ("E",)
+                else:
+                    record = records[unit]
+                    seq = record.seq
+                    oobs.append(record.oob)
+                    content = record.content
+                    if key in self.fail_read_units:
+                        fail |= 1 << unit
+                        content = self.slots.new_garbage()
+                        self.counts["read_fails"] += 1
+                    elif key in self.corrupt_read_units:
+                        oobs[-1] = Oob(record.oob.kind, record.oob.lba ^ 1)
+                slot = beat.slots[unit]
+                if slot.pool == POOL_META:
+                    meta_units.append((slot.index, content))
+                writes.append((slot, content))
+            last = int(index == len(op.beats) - 1)
+            beats_out.append(Completion(id=op.id, kind=FCK_READ, last=last, plane=beat.plane,
+                                        fail=fail, seq=seq, oobs=oobs, writes=writes))
+
+        # Send map pages ahead of the completion
+        pages = {}
+        for index, content in meta_units:
+            mslot, unit = divmod(index, UNITS_PER_PAGE)
+            pages.setdefault(mslot, []).append((unit, content))
+        for mslot, units in pages.items():
+            beats = []
+            for unit, content in sorted(units):
+                if content is None or content[0] != "B":
+                    self.violation(f"{op.name()}: map read of a unit that holds "
+                                   f"{describe(content)}")
+                beats.extend(content[1])
+            self.outbox.append(("min", mslot, beats, op))
+        for index, completion in enumerate(beats_out):
+            self.outbox.append(("fcomp", completion, op, bool(completion.last)))
+
+    # Delivery
+
+    def peek(self):
+        return self.outbox[0] if self.outbox else None
+
+    def delivered(self, cycle):
+        """The head of the outbox has been taken by the block."""
+        self.cycle = cycle
+        item = self.outbox.popleft()
+        if item[0] != "fcomp":
+            return item
+        _, completion, op, final = item
+
+        # Slots read into are written as their completion is handed over, so that a
+        # response sent ahead of its data is caught
+        for slot, content in completion.writes or []:
+            self.slots.put(slot, content)
+
+        # Count only what the block issued since its last reset
+        current = op.epoch == self.epoch
+        if op.op == FOP_PROGRAM and completion.kind == FCK_DONE and not completion.fail:
+            self._count_program(op, current)
+        if op.op == FOP_ERASE and not completion.fail and current:
+            self._count_erase(op)
+        if final:
+            del self.in_flight[op.id]
+            for callback in self.on_final:
+                callback(op)
+        return item
+
+    def _count_program(self, op, current):
+        contents = iter(op.taken_contents)
+        for beat in op.beats:
+            for unit in range(UNITS_PER_PAGE):
+                content = next(contents)
+                oob = beat.oobs[unit]
+                slot = beat.slots[unit]
+                if oob.kind == OOB_DATA and content and content[0] == "D":
+                    self.durable[content] = self.durable.get(content, 0) + 1
+                if not current:
+                    continue
+                if oob.kind == OOB_DATA:
+                    self.counts["gc" if slot.pool == POOL_GC else "host"] += 1
+                elif oob.kind == OOB_MAP:
+                    self.counts["map"] += 1
+                elif oob.kind == OOB_SUMMARY:
+                    self.counts["summary"] += 1
+                else:
+                    self.counts["pad"] += 1
+
+    def _count_erase(self, op):
+        sb = op.beats[0].sb
+        dies = self.erase_progress.setdefault(sb, set())
+        dies.add(op.die)
+        if len(dies) == self.geometry.dies:
+            self.counts["erases"] += 1
+            self.erase_progress[sb] = set()
+
+    # State queries
+
+    def unit_at(self, die, plane, sb, page, unit):
+        if die >= self.geometry.dies or plane >= self.geometry.planes:
+            return None
+        block = self.blocks.get((die, plane, sb))
+        if block is None:
+            return None
+        records = block.pages.get(page)
+        if not isinstance(records, list):
+            return None
+        return records[unit]
+
+    def idle(self):
+        return not self.in_flight and self.partial is None and not self.outbox
+
+    def outstanding(self):
+        return len(self.in_flight)
+
+    def is_durable(self, content):
+        return content in self.durable
+
+    def reset(self):
+        """The block was reset. Operations already issued run on."""
+        self.epoch += 1
+        self.programmed_sbs = set()
+        self.counts = dict.fromkeys(self.counts, 0)
+        self.erase_progress = {}
+        self.seqs_issued = set()
+        self.die_last_seq = [0] * self.geometry.dies
+        self.partial = None
+
+    # Failure injection
+
+    def fail_next_program(self, die=None):
+        def rule(op, state={"used": False}):
+            if state["used"] or (die is not None and op.die != die):
+                return False
+            state["used"] = True
+            return True
+        self.fail_program_rules.append(rule)
+
+    def fail_next_erase(self, die=None):
+        def rule(op, state={"used": False}):
+            if state["used"] or (die is not None and op.die != die):
+                return False
+            state["used"] = True
+            return True
+        self.fail_erase_rules.append(rule)
+
+    def fail_read(self, die, plane, sb, page, unit):
+        self.fail_read_units.add((die, plane, sb, page, unit))
+
+    def corrupt_read(self, die, plane, sb, page, unit):
+        """Return the unit's OOB with the LBA's low bit flipped."""
+        self.corrupt_read_units.add((die, plane, sb, page, unit))
+
+    def locate(self, content):
+        """(die, plane, sb, page, unit) of every programmed unit holding content."""
+        found = []
+        for (die, plane, sb), block in self.blocks.items():
+            for page, records in block.pages.items():
+                if isinstance(records, list):
+                    for unit, record in enumerate(records):
+                        if record.content == content:
+                            found.append((die, plane, sb, page, unit))
+        return found
+
+    # End of test
+
+    def check_sequence(self):
+        """Once the flash side is idle, the numbers issued since reset run from 1 without a gap."""
+        if self.seqs_issued and max(self.seqs_issued) != len(self.seqs_issued):
+            missing = sorted(set(range(1, max(self.seqs_issued) + 1)) - self.seqs_issued)
+            self.violation(f"PROGRAM sequence numbers {missing[:8]} never issued")
+        return len(self.seqs_issued)
+
+    def check_summaries(self):
+        """Compare every programmed summary with the units it lists."""
+        geometry = self.geometry
+        checked = 0
+        for (sb, group), (beats, epoch) in sorted(self.summaries.items()):
+            if epoch != self.epoch:
+                continue
+            words = [word for beat in beats for word in split_beat(beat)]
+            base = group * 1024
+            for index in range(1023):
+                offset = base + index
+                if offset >= geometry.units_per_sb:
+                    if words[index] != summary_word(2):
+                        self.violation(f"summary of sb {sb}: word {index} past the end is "
+                                       f"{words[index]:#x}")
+                    continue
+                if geometry.is_summary_offset(offset):
+                    continue
+                page, die, plane, unit = geometry.location(offset)
+                record = self.unit_at(die, plane, sb, page, unit)
+                if record is None:
+                    self.violation(f"summary of sb {sb} lists offset {offset}, which was "
+                                   f"never programmed")
+                kind = {OOB_DATA: 0, OOB_MAP: 1, OOB_PAD: 3}.get(record.oob.kind)
+                if kind is None:
+                    self.violation(f"summary of sb {sb}: offset {offset} holds a summary")
+                expected = summary_word(kind, record.oob.lba if kind != 3 else 0)
+                if words[index] != expected:
+                    self.violation(f"summary of sb {sb}: word {index} is {words[index]:#x}, "
+                                   f"unit holds {expected:#x}")
+            if words[1023] != summary_header(sb, group):
+                self.violation(f"summary of sb {sb}: header word is {words[1023]:#x}")
+            checked += 1
+        return checked

@@ -1,0 +1,131 @@
+"""Transaction model unit tests."""
+
+import pytest
+
+from model.cfl_model import COUNTERS, FtlModel, ModelError
+from model.encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_ILLEGAL,
+                             HOP_READ, HOP_UNMAP, HOP_WRITE, ST_INVALID, ST_OK, ST_ROTATE_KEY,
+                             HostCommand)
+from model.slots import ZERO, data_signature
+
+
+def write(model, tag, lba, length, cycle):
+    ids = model.next_write_ids(length)
+    signatures = [data_signature(lba + index, ids[index]) for index in range(length)]
+    return model.accept(HostCommand(HOP_WRITE, tag, lba, length), cycle, signatures)
+
+
+def test_counter_list_matches_the_register_table():
+    assert len(COUNTERS) == 29
+    assert COUNTERS[0] == "HOST_WRITE_UNITS"
+    assert COUNTERS[22] == "STALE_DROPS"
+    assert COUNTERS[28] == "INVALID_COMMANDS"
+
+
+@pytest.mark.parametrize("op, lba, length", [
+    (HOP_ILLEGAL, 0, 1),
+    (HOP_READ, 0, 0),
+    (HOP_WRITE, 0, 257),
+    (HOP_UNMAP, 24575, 2),
+    (HOP_READ, 24576, 1),
+    (HOP_WRITE, 24320, 257),
+    (HOP_HMREAD, 0, 2),
+    (HOP_HMREAD, 0, 0),
+    (HOP_HMREAD, 24576, 1),
+    (HOP_EXPORT, 24576, 1),
+    (HOP_DEACTIVATE, 1 << 26, 1),
+])
+def test_invalid_commands(op, lba, length):
+    model = FtlModel()
+    expectation = model.accept(HostCommand(op, 4, lba, length), 1, None)
+    assert expectation.status == ST_INVALID
+    assert model.counters["INVALID_COMMANDS"] == 1
+    assert model.tag_busy(4)
+    model.respond(4, 2)
+    assert not model.tag_busy(4)
+
+
+@pytest.mark.parametrize("op, lba, length", [
+    (HOP_READ, 24320, 256), (HOP_READ, 24575, 1), (HOP_UNMAP, 0, 256), (HOP_FLUSH, 0, 0),
+    (HOP_FLUSH, 1 << 26, 500), (HOP_HMREAD, 24575, 1), (HOP_EXPORT, 24575, 0),
+])
+def test_legal_edges(op, lba, length):
+    model = FtlModel()
+    assert model.legal(HostCommand(op, 0, lba, length))
+
+
+def test_reads_follow_acceptance_order():
+    model = FtlModel()
+    before = model.accept(HostCommand(HOP_READ, 0, 10, 2), 1, None)
+    first = write(model, 1, 10, 1, 2)
+    after = model.accept(HostCommand(HOP_READ, 2, 9, 3), 3, None)
+    model.accept(HostCommand(HOP_UNMAP, 3, 10, 1), 4, None)
+    unmapped = model.accept(HostCommand(HOP_READ, 4, 10, 1), 5, None)
+    assert before.reads == [ZERO, ZERO]
+    assert after.reads == [ZERO, first.writes[0], ZERO]
+    assert unmapped.reads == [ZERO]
+    assert model.counters["HOST_READ_UNITS"] == 6
+    assert model.counters["HOST_WRITE_UNITS"] == 1
+
+
+def test_overwrite_keeps_latest():
+    model = FtlModel()
+    write(model, 0, 5, 4, 1)
+    second = write(model, 1, 6, 1, 2)
+    read = model.accept(HostCommand(HOP_READ, 2, 5, 4), 3, None)
+    assert read.reads[1] == second.writes[0]
+    assert read.reads[0][2] != second.writes[0][2]
+
+
+def test_busy_tag_is_dropped():
+    model = FtlModel()
+    write(model, 7, 0, 1, 1)
+    dropped = model.accept(HostCommand(HOP_READ, 7, 0, 1), 2, None)
+    assert dropped.dropped
+    assert model.counters["BUSY_TAG_DROPS"] == 1
+    assert model.counters["HOST_READ_UNITS"] == 0
+
+
+def test_flush_covers_writes_acknowledged_before_it():
+    model = FtlModel()
+    early = write(model, 0, 0, 2, 1)
+    model.respond(0, 5)
+    late = write(model, 1, 8, 1, 6)
+    flush = model.accept(HostCommand(HOP_FLUSH, 2, 0, 0), 7, None)
+    model.respond(1, 7)
+    assert sorted(flush.durable) == sorted(early.writes)
+    model.flushed(flush.durable)
+    again = model.accept(HostCommand(HOP_FLUSH, 3, 0, 0), 8, None)
+    assert again.durable == late.writes
+
+
+def test_flush_same_cycle_ack_is_not_covered():
+    model = FtlModel()
+    write(model, 0, 0, 1, 1)
+    model.respond(0, 5)
+    flush = model.accept(HostCommand(HOP_FLUSH, 1, 0, 0), 5, None)
+    assert flush.durable == []
+
+
+def test_no_key_means_fallback_and_rotate_key():
+    model = FtlModel()
+    hmread = model.accept(HostCommand(HOP_HMREAD, 0, 3, 1), 1, None)
+    assert hmread.status == ST_OK and hmread.reads == [ZERO]
+    assert model.counters["FALLBACK_TAG"] == 1
+    export = model.accept(HostCommand(HOP_EXPORT, 1, 3, 1), 2, None)
+    assert export.status == ST_ROTATE_KEY
+
+
+def test_reset_formats():
+    model = FtlModel()
+    write(model, 0, 0, 1, 1)
+    model.reset()
+    assert model.expected_read(0) == ZERO
+    assert not model.tag_busy(0)
+    assert all(value == 0 for value in model.counters.values())
+
+
+def test_signature_must_name_its_lba():
+    model = FtlModel()
+    with pytest.raises(ModelError):
+        model.accept(HostCommand(HOP_WRITE, 0, 3, 1), 1, [data_signature(4, 1)])

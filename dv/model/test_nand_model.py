@@ -1,0 +1,321 @@
+"""NAND model unit tests."""
+
+import pytest
+
+from model.encodings import (FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_PROGRAM, FOP_READ,
+                             FOP_ZERO, L2P_MAPPED, OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY,
+                             POOL_HOST, POOL_META, TEST_GEOMETRY, BufferSlot, Descriptor, Oob,
+                             l2p_entry, summary_header, summary_word)
+from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, TRANSFER_CYCLES_PER_PLANE,
+                              NandModel, NandViolation, Timing)
+from model.slots import ZERO, SlotStore, data_signature
+
+
+class Harness:
+    def __init__(self, timing=None):
+        self.slots = SlotStore()
+        self.nand = NandModel(TEST_GEOMETRY, self.slots, timing)
+        self.next_id = 0
+        self.seq = 1
+        self.cycle = 0
+
+    def issue(self, beats):
+        for beat in beats:
+            self.nand.descriptor(beat, self.cycle)
+
+    def new_id(self):
+        self.next_id = (self.next_id + 1) % 256
+        return self.next_id
+
+    def erase(self, die, sb):
+        number = self.new_id()
+        self.issue([Descriptor(FOP_ERASE, number, int(plane == 1), die, plane, sb, 0, 0, 0,
+                               [BufferSlot(0, 0)] * 4, [Oob(0, 0)] * 4) for plane in range(2)])
+        return number
+
+    def program(self, die, sb, page, units, seq=None):
+        """units: eight (slot, oob) pairs of the die group."""
+        number = self.new_id()
+        seq = self.seq if seq is None else seq
+        self.seq = seq + 1
+        beats = []
+        for plane in range(2):
+            chunk = units[plane * 4:(plane + 1) * 4]
+            beats.append(Descriptor(FOP_PROGRAM, number, int(plane == 1), die, plane, sb, page,
+                                    0xF, seq, [slot for slot, _ in chunk],
+                                    [oob for _, oob in chunk]))
+        self.issue(beats)
+        return number
+
+    def host_units(self, die, page, first_lba, first_slot=0):
+        units = []
+        for index in range(8):
+            lba = first_lba + index
+            slot = BufferSlot(POOL_HOST, first_slot + index)
+            self.slots.put(slot, data_signature(lba, 1000 + lba))
+            units.append((slot, Oob(OOB_DATA, lba)))
+        return units
+
+    def read(self, die, sb, page, plane, mask, slots):
+        number = self.new_id()
+        self.issue([Descriptor(FOP_READ, number, 1, die, plane, sb, page, mask, 0, slots,
+                               [Oob(0, 0)] * 4)])
+        return number
+
+    def drain(self):
+        items = []
+        while self.nand.peek() is not None:
+            items.append(self.nand.delivered(self.cycle))
+        return items
+
+
+def completions(items):
+    return [(item[1].id, item[1].kind, item[1].last, item[1].fail) for item in items
+            if item[0] == "fcomp"]
+
+
+def test_erase_program_read():
+    harness = Harness()
+    erase = harness.erase(0, 3)
+    assert completions(harness.drain()) == [(erase, FCK_DONE, 1, 0)]
+    program = harness.program(0, 3, 0, harness.host_units(0, 0, 100))
+    assert completions(harness.drain()) == [(program, FCK_TAKEN, 1, 0), (program, FCK_DONE, 1, 0)]
+    assert harness.nand.is_durable(data_signature(102, 1102))
+    assert harness.nand.counts["host"] == 8
+    destination = [BufferSlot(POOL_HOST, 50 + unit) for unit in range(4)]
+    read = harness.read(0, 3, 0, 1, 0b0101, destination)
+    items = harness.drain()
+    beat = items[0][1]
+    assert (beat.id, beat.kind, beat.last, beat.plane, beat.seq) == (read, FCK_READ, 1, 1, 1)
+    assert beat.oobs[0] == Oob(OOB_DATA, 104) and beat.oobs[2] == Oob(OOB_DATA, 106)
+    assert harness.slots.host[50] == data_signature(104, 1104)
+    assert harness.slots.host[52] == data_signature(106, 1106)
+    assert harness.nand.idle()
+
+
+def test_program_of_unerased_block_fails():
+    harness = Harness()
+    with pytest.raises(NandViolation, match="unerased"):
+        harness.program(0, 3, 0, harness.host_units(0, 0, 100))
+
+
+def test_program_out_of_page_order_fails():
+    harness = Harness()
+    harness.erase(1, 2)
+    harness.drain()
+    with pytest.raises(NandViolation, match="next in order is 0"):
+        harness.program(1, 2, 1, harness.host_units(1, 1, 0))
+
+
+def test_read_of_erased_page_fails():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    with pytest.raises(NandViolation, match="erased or unwritten"):
+        harness.read(0, 0, 0, 0, 1, [BufferSlot(POOL_HOST, 0)] * 4)
+
+
+def test_data_oob_must_match_slot():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    units = harness.host_units(0, 0, 10)
+    units[3] = (units[3][0], Oob(OOB_DATA, 99))
+    with pytest.raises(NandViolation, match="OOB LBA 99"):
+        harness.program(0, 0, 0, units)
+
+
+def test_sequence_numbers_rise_per_die_without_gaps():
+    harness = Harness()
+    for die in range(2):
+        harness.erase(die, 0)
+    harness.drain()
+    harness.program(1, 0, 0, harness.host_units(1, 0, 8), seq=2)
+    harness.drain()
+    with pytest.raises(NandViolation, match="never issued"):
+        harness.nand.check_sequence()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0), seq=1)
+    harness.drain()
+    assert harness.nand.check_sequence() == 2
+    with pytest.raises(NandViolation, match="already used"):
+        harness.program(0, 0, 1, harness.host_units(0, 1, 16), seq=2)
+
+
+def test_sequence_numbers_rise_on_a_die():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0), seq=3)
+    harness.drain()
+    with pytest.raises(NandViolation, match="on die 0 after seq 3"):
+        harness.program(0, 0, 1, harness.host_units(0, 1, 16), seq=2)
+
+
+def test_three_outstanding_on_a_die_fails():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.erase(0, 1)
+    with pytest.raises(NandViolation, match="third operation"):
+        harness.erase(0, 2)
+
+
+def test_operation_id_reuse_fails():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.next_id -= 1
+    with pytest.raises(NandViolation, match="reused"):
+        harness.erase(1, 0)
+
+
+def test_interleaved_beats_fail():
+    harness = Harness()
+    first = Descriptor(FOP_ERASE, 1, 0, 0, 0, 0, 0, 0, 0, [BufferSlot(0, 0)] * 4, [Oob(0, 0)] * 4)
+    other = Descriptor(FOP_ERASE, 2, 1, 1, 1, 0, 0, 0, 0, [BufferSlot(0, 0)] * 4, [Oob(0, 0)] * 4)
+    harness.nand.descriptor(first, 0)
+    with pytest.raises(NandViolation, match="interleaved"):
+        harness.nand.descriptor(other, 1)
+
+
+def test_zero_fills_slot_when_its_completion_is_taken():
+    harness = Harness()
+    harness.issue([Descriptor(FOP_ZERO, 9, 1, 0, 0, 0, 0, 1, 0,
+                              [BufferSlot(POOL_HOST, 77)] + [BufferSlot(0, 0)] * 3,
+                              [Oob(0, 0)] * 4)])
+    assert harness.slots.host[77] != ZERO
+    assert completions(harness.drain()) == [(9, FCK_READ, 1, 0)]
+    assert harness.slots.host[77] == ZERO
+
+
+def map_page(entries):
+    beats = []
+    for index in range(0, len(entries), 4):
+        word = 0
+        for lane, entry in enumerate(entries[index:index + 4]):
+            word |= entry << (32 * lane)
+        beats.append(word)
+    return beats
+
+
+def test_map_page_program_and_read_back():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.program_pages = 0
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+
+    # Map page for segment 0 pointing LBA 1 at its unit
+    entries = [0] * 1024
+    entries[1] = l2p_entry(L2P_MAPPED, (0 << 18) | (0 << 7) | (0 << 4) | (0 << 2) | 1)
+    harness.slots.meta_frame(8, map_page(entries))
+    harness.erase(1, 0)
+    harness.drain()
+    units = [(BufferSlot(POOL_META, 32), Oob(OOB_MAP, 0))]
+    units += [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 7
+    harness.program(1, 0, 0, units)
+    harness.drain()
+    assert harness.nand.counts["map"] == 1 and harness.nand.counts["pad"] == 7
+
+    harness.read(1, 0, 0, 0, 1, [BufferSlot(POOL_META, 0)] + [BufferSlot(0, 0)] * 3)
+    items = harness.drain()
+    assert items[0][0] == "min" and items[0][1] == 0
+    assert items[0][2] == map_page(entries)
+    assert items[1][0] == "fcomp" and items[1][1].oobs[0] == Oob(OOB_MAP, 0)
+    assert harness.nand.counts["map_reads"] == 1
+
+
+def test_map_page_pointing_at_wrong_unit_fails():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+    entries = [0] * 1024
+    entries[5] = l2p_entry(L2P_MAPPED, 1)
+    harness.slots.meta_frame(9, map_page(entries))
+    harness.erase(1, 0)
+    harness.drain()
+    units = [(BufferSlot(POOL_META, 36), Oob(OOB_MAP, 0))]
+    units += [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 7
+    with pytest.raises(NandViolation, match="LBA 5 maps to"):
+        harness.program(1, 0, 0, units)
+
+
+def test_program_failure_injection():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.nand.fail_next_program(die=0)
+    program = harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    assert completions(harness.drain()) == [(program, FCK_TAKEN, 1, 0), (program, FCK_DONE, 1, 1)]
+    assert not harness.nand.is_durable(data_signature(0, 1000))
+    assert harness.nand.counts["program_fails"] == 1
+
+
+def test_timing_schedules_taken_and_done():
+    scale = 0.001
+    harness = Harness(Timing(scale))
+    harness.erase(0, 0)
+    erase_cycles = round(ERASE_CYCLES * scale)
+    harness.nand.tick(erase_cycles - 1)
+    assert harness.nand.peek() is None
+    harness.nand.tick(erase_cycles)
+    harness.drain()
+    harness.cycle = erase_cycles
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    taken = erase_cycles + 2 * round(TRANSFER_CYCLES_PER_PLANE * scale)
+    harness.nand.tick(taken - 1)
+    assert harness.nand.peek() is None
+    harness.nand.tick(taken)
+    assert harness.drain()[0][1].kind == FCK_TAKEN
+    harness.nand.tick(taken + round(PROGRAM_CYCLES * scale))
+    assert harness.drain()[0][1].kind == FCK_DONE
+
+
+def fill_superblock(harness, sb, summary):
+    geometry = TEST_GEOMETRY
+    for die in range(2):
+        harness.erase(die, sb)
+    harness.drain()
+    harness.slots.meta_frame(16, map_page(summary))
+    for page in range(32):
+        for die in range(2):
+            base = geometry.offset(page, die, 0, 0)
+            units = harness.host_units(die, page, base, first_slot=base)
+            if page == 31 and die == 1:
+                units[7] = (BufferSlot(POOL_META, 16 * 4), Oob(OOB_SUMMARY, sb << 10))
+            harness.program(die, sb, page, units)
+            harness.drain()
+
+
+def good_summary(sb):
+    words = [summary_word(0, offset) for offset in range(511)]
+    return words + [0] + [summary_word(2)] * 511 + [summary_header(sb, 0)]
+
+
+def test_summary_matches_units():
+    harness = Harness()
+    fill_superblock(harness, 4, good_summary(4))
+    assert harness.nand.check_summaries() == 1
+    assert harness.nand.counts["summary"] == 1
+    assert harness.nand.counts["host"] == 511
+
+
+def test_summary_with_wrong_lba_fails():
+    harness = Harness()
+    summary = good_summary(4)
+    summary[17] = summary_word(0, 9999)
+    fill_superblock(harness, 4, summary)
+    with pytest.raises(NandViolation, match="word 17"):
+        harness.nand.check_summaries()
+
+
+def test_summary_at_wrong_offset_fails():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.slots.meta_frame(16, map_page(good_summary(0)))
+    units = harness.host_units(0, 0, 0)
+    units[0] = (BufferSlot(POOL_META, 64), Oob(OOB_SUMMARY, 0))
+    with pytest.raises(NandViolation, match="OOB kind 2 at offset 0"):
+        harness.program(0, 0, 0, units)

@@ -1,0 +1,1 @@
+"""Curitiba-FTL testbench."""

@@ -1,0 +1,889 @@
+"""Curitiba-FTL top-level testbench environment."""
+
+import logging
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, RisingEdge, Timer
+from cocotb_bus.bus import Bus
+from cocotbext.apb import Apb4Bus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_GEOMETRY, REG_ID, REG_POOL,
+                             REG_STATUS, FtlModel, counter_address)
+from model.encodings import (FCK_DONE, FOP_PROGRAM, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
+                             MSLOT_PAD, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META,
+                             STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
+                             Descriptor, HostCommand, HostResponse)
+from model.nand_model import NandModel, Timing
+from model.slots import HostSlotAllocator, SlotStore, data_signature, describe
+
+CLOCK_PERIOD_PS = 2778
+
+
+class TestbenchError(AssertionError):
+    """A check of the testbench failed."""
+
+
+class Command:
+    """One host command as the testbench issues it."""
+
+    serial_count = 0
+
+    def __init__(self, cmd, signatures=None, note=""):
+        Command.serial_count += 1
+        self.serial = Command.serial_count
+        self.cmd = cmd
+        self.signatures = signatures
+        self.note = note
+        self.accepted = None
+        self.answered = None
+        self.expectation = None
+        self.response = None
+        self.reset_lost = False
+        self.done = Event()
+
+    @property
+    def status(self):
+        return None if self.response is None else self.response.status
+
+    async def wait(self):
+        await self.done.wait()
+        return self
+
+    def __str__(self):
+        return f"#{self.serial} {self.cmd}"
+
+
+class Backpressure:
+    """Probability that a ready or valid controlled by the testbench is high in a cycle."""
+
+    def __init__(self, rsp=1.0, fdesc=1.0, mout=1.0, exp=1.0, cmd=1.0, fcomp=1.0):
+        self.rsp = rsp
+        self.fdesc = fdesc
+        self.mout = mout
+        self.exp = exp
+        self.cmd = cmd
+        self.fcomp = fcomp
+
+    @classmethod
+    def random(cls, ready=0.3):
+        """Readies high with probability ready, commands and completions offered 70%."""
+        return cls(rsp=ready, fdesc=ready, mout=ready, exp=ready, cmd=0.7, fcomp=0.7)
+
+
+class StreamPorts(AxiStreamBus):
+    """An AXI4-Stream whose port names carry i_ and o_ prefixes."""
+
+    def __init__(self, entity, prefix, outputs, inputs):
+        names = {}
+        for signal in outputs:
+            names[signal] = f"o_{prefix}_{signal}"
+        for signal in inputs:
+            names[signal] = f"i_{prefix}_{signal}"
+        optional = {signal: name for signal, name in names.items() if signal != "tdata"}
+        Bus.__init__(self, entity, None, {"tdata": names["tdata"]}, optional_signals=optional)
+
+
+class CflEnv:
+    def __init__(self, dut, seed, geometry=TEST_GEOMETRY, timing=None, backpressure=None,
+                 max_cycles=200_000, stall_cycles=None, allow_erased_reads=False):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.tb")
+        self.log.setLevel(logging.INFO)
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.geometry = geometry
+        self.timing = timing or Timing()
+        self.backpressure = backpressure or Backpressure()
+        self.max_cycles = max_cycles
+        if stall_cycles is None:
+            stall_cycles = 20_000 + self.timing.cycles(2_000_000)
+        self.stall_cycles = stall_cycles
+
+        self.slots = SlotStore()
+        self.nand = NandModel(geometry, self.slots, self.timing,
+                              allow_erased_reads=allow_erased_reads)
+        self.nand.on_descriptor.append(self._pin_slots)
+        self.nand.on_final.append(self._unpin_slots)
+        self.model = FtlModel(geometry)
+        self.allocator = HostSlotAllocator()
+
+        self.cycle = 0
+        self.in_reset = False
+        self.reset_edges = 0
+        self.queue = deque()
+        self.in_flight = {}
+        self.tag_free_cycle = [-1] * TAGS
+        self.reserved_tags = set()
+        self.freed = Event()
+        self.driven = {}
+        self.cmd_driving = None
+        self.fcomp_driving = None
+        self.min_sent = False
+        self.flash_live = False
+        self.idle_hold_until = 0
+        self.fcomp_ready_seen = False
+        self.stale_drops = 0
+        self.stale_beats = {"completion": 0, "metadata": 0}
+        self.unknown_completions = 0
+        self.last_progress = 0
+        self.last_report = 0
+        self.responses = 0
+        self.accepted = 0
+        self.descriptor_count = 0
+        self.writeback_frames = 0
+        self.summary_frames = 0
+        self.hold_fdesc = False
+        self.hold_rsp = False
+        self.errors = []
+        self.held = {}
+        self.apb = None
+        self.sweep_cycles = None
+        self.reset_release_cycle = None
+        self.reset_plan = None
+        self.reset_requested = False
+        self.reset_event = None
+        self.reset_left = 0
+        self.intake_seen = False
+        self.intake_cycle = None
+        self.first_command = None
+
+        self._handles()
+        self._streams()
+
+    # Set-up
+
+    def _handles(self):
+        dut = self.dut
+        names = ["i_clk", "i_rst_n", "i_cmd_valid", "o_cmd_ready", "i_cmd", "o_rsp_valid",
+                 "i_rsp_ready", "o_rsp", "o_fdesc_valid", "i_fdesc_ready", "o_fdesc",
+                 "i_fcomp_valid", "o_fcomp_ready", "i_fcomp", "i_flash_idle", "o_exp_tvalid",
+                 "i_exp_tready", "o_exp_tdata", "o_exp_tlast", "o_mout_tvalid",
+                 "i_mout_tready", "o_mout_tdata", "o_mout_tlast", "o_mout_tdest",
+                 "i_min_tvalid", "o_min_tready", "i_min_tdata", "i_min_tlast", "i_min_tid",
+                 "i_psel", "i_penable", "i_pwrite", "i_paddr", "i_pwdata", "i_pstrb", "i_pprot",
+                 "o_pready", "o_prdata", "o_pslverr"]
+        self.h = {name: getattr(dut, name) for name in names}
+
+        # Read single bits as text through the simulator object where cocotb exposes it,
+        # because building a Logic value each time costs most of a cycle's Python time
+        self.read_bit = {}
+        for name, handle in self.h.items():
+            raw = getattr(getattr(handle, "_handle", None), "get_signal_val_binstr", None)
+            self.read_bit[name] = raw if raw is not None else \
+                (lambda handle=handle: str(handle.value))
+
+    def _streams(self):
+        dut = self.dut
+        clock = self.h["i_clk"]
+        mout_bus = StreamPorts(dut, "mout", ["tvalid", "tdata", "tlast", "tdest"], ["tready"])
+        exp_bus = StreamPorts(dut, "exp", ["tvalid", "tdata", "tlast"], ["tready"])
+        min_bus = StreamPorts(dut, "min", ["tready"], ["tvalid", "tdata", "tlast", "tid"])
+        # Take whole 128-bit beats, so each beat is one signal access
+        self.mout = AxiStreamSink(mout_bus, clock, byte_size=128)
+        self.exp = AxiStreamSink(exp_bus, clock, byte_size=128)
+        self.min = AxiStreamSource(min_bus, clock, byte_size=128)
+        for stream in (self.mout, self.exp, self.min):
+            stream.log.setLevel(logging.WARNING)
+
+    def _drive(self, name, value):
+        if self.driven.get(name) != value:
+            self.h[name].value = value
+            self.driven[name] = value
+
+    async def start(self, reset_cycles=8, first=None):
+        """Start the clock, reset the block and return once it takes commands."""
+        self.log.info("seed %d, flash timing scale %g", self.seed, self.timing.scale)
+        for name in ["i_cmd_valid", "i_rsp_ready", "i_fdesc_ready", "i_fcomp_valid",
+                     "i_psel", "i_penable", "i_pwrite",
+                     "i_pstrb", "i_pprot", "i_paddr", "i_pwdata", "i_cmd", "i_fcomp"]:
+            self._drive(name, 0)
+        self._drive("i_flash_idle", 1)
+        self._drive("i_rst_n", 0)
+        self.mout.pause = True
+        self.exp.pause = True
+        Clock(self.h["i_clk"], CLOCK_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
+        cocotb.start_soon(self._engine())
+        return await self.reset(reset_cycles, first=first)
+
+    # Reset
+
+    async def reset(self, cycles=8, hold_idle=0, first=None):
+        """Reset the block and return once it takes commands.
+
+        first is an optional (op, lba, length) offered from reset on, so that it is
+        accepted in the first cycle after the sweep; it is returned once accepted.
+        hold_idle keeps i_flash_idle low for that many cycles after the release.
+        """
+        self.check()
+        self.reset_plan = {"cycles": cycles, "hold_idle": hold_idle, "first": first}
+        self.reset_requested = True
+        self.reset_event = Event()
+        await self.reset_event.wait()
+        self.check()
+        return self.first_command
+
+    def _assert_reset(self):
+        plan = self.reset_plan
+        self.reset_requested = False
+        self.log.info("cycle %d: reset asserted for %d cycles", self.cycle, plan["cycles"])
+        self._drive("i_rst_n", 0)
+        self.reset_left = plan["cycles"]
+        self.reset_edges = 0
+        self.in_reset = True
+        self._drive("i_cmd_valid", 0)
+        self._drive("i_fcomp_valid", 0)
+        self._drive("i_rsp_ready", 0)
+        self._drive("i_fdesc_ready", 0)
+        self.cmd_driving = None
+        self.fcomp_driving = None
+        self.held = {}
+        self.mout.pause = True
+        self.exp.pause = True
+        self.mout.assert_reset(True)
+        self.exp.assert_reset(True)
+
+        # Forget every command from before the reset
+        for command in list(self.in_flight.values()) + list(self.queue):
+            command.reset_lost = True
+            command.done.set()
+        self.in_flight.clear()
+        self.queue.clear()
+        self.reserved_tags.clear()
+        self.model.reset()
+        self.nand.reset()
+        self.allocator.release_all()
+        self.flash_live = False
+        self.fcomp_ready_seen = False
+        self.intake_seen = False
+        self.stale_drops = 0
+        self.stale_beats = {"completion": 0, "metadata": 0}
+        self.unknown_completions = 0
+        self.writeback_frames = 0
+        self.summary_frames = 0
+        self.tag_free_cycle = [-1] * TAGS
+        self.freed.set()
+
+        self.first_command = None
+        if plan["first"] is not None:
+            op, lba, length = plan["first"]
+            tag = self.rng.randrange(TAGS)
+            self.first_command = self._build(op, lba, length, tag, 0, "first after reset",
+                                             slots=True)
+            self.reserved_tags.add(tag)
+            self.queue.append(self.first_command)
+
+    def _release_reset(self):
+        self.mout.assert_reset(False)
+        self.exp.assert_reset(False)
+        self.idle_hold_until = self.cycle + self.reset_plan["hold_idle"]
+        self._drive("i_rst_n", 1)
+        self.in_reset = False
+        self.reset_release_cycle = self.cycle
+        self.last_progress = self.cycle
+        self.log.info("cycle %d: reset released", self.cycle)
+
+    def _intake_open(self):
+        """Called at the first edge after a reset where the intake is ready."""
+        self.intake_seen = True
+        self.intake_cycle = self.cycle
+        self.sweep_cycles = self.cycle - self.reset_release_cycle
+        self.log.info("cycle %d: intake ready %d cycles after reset", self.cycle,
+                      self.sweep_cycles)
+        self.reset_plan = None
+        self.reset_event.set()
+
+    # Host side
+
+    def _free_tag(self, tag):
+        return (tag not in self.in_flight and tag not in self.reserved_tags
+                and self.tag_free_cycle[tag] < self.cycle)
+
+    def free_tags(self):
+        return [tag for tag in range(TAGS) if self._free_tag(tag)]
+
+    async def submit(self, op, lba=0, length=1, tag=None, busy_tag=False, entry=0, note=""):
+        """Queue one command and return it without waiting for its response.
+
+        With busy_tag the command reuses a tag that is in flight, so the block must drop it.
+        """
+        self.check()
+        if busy_tag:
+            if tag not in self.in_flight:
+                self.fail(f"tag {tag} is not in flight, so it cannot be sent as busy")
+            command = self._build(op, lba, length, tag, entry, note, slots=False)
+            self.queue.append(command)
+            return command
+        while True:
+            if tag is None:
+                choices = self.free_tags()
+                chosen = self.rng.choice(choices) if choices else None
+            else:
+                chosen = tag if self._free_tag(tag) else None
+            if chosen is not None:
+                break
+            self.freed.clear()
+            await self.freed.wait()
+            self.check()
+        self.reserved_tags.add(chosen)
+        units = self._slot_units(op, lba, length)
+        base = None
+        while units:
+            base = self.allocator.allocate(units, ("cmd", chosen))
+            if base is not None:
+                break
+            self.freed.clear()
+            await self.freed.wait()
+            self.check()
+        command = self._build(op, lba, length, chosen, entry, note, slots=True, base=base)
+        self.queue.append(command)
+        return command
+
+    def _slot_units(self, op, lba, length):
+        if op not in (HOP_READ, HOP_WRITE, HOP_HMREAD):
+            return 0
+        if not self.model.legal(HostCommand(op, 0, lba, length)):
+            return 0
+        return length
+
+    def _build(self, op, lba, length, tag, entry, note, slots, base=None):
+        """Make a command, taking its host slots if it has none yet, and fill them."""
+        if not 0 <= length < 512:
+            raise ValueError(f"length {length} does not fit the len field")
+        units = self._slot_units(op, lba, length) if slots else 0
+        if units and base is None:
+            base = self.allocator.allocate(units, ("cmd", tag))
+            if base is None:
+                self.fail(f"no run of {units} host slots for a command")
+        base = base or 0
+        cmd = HostCommand(op=op, tag=tag, lba=lba, len=length, slot=base, entry=entry)
+        signatures = None
+        if op == HOP_WRITE and units:
+            signatures = [data_signature(lba + index, write_id)
+                          for index, write_id in enumerate(self.model.next_write_ids(length))]
+            for index, signature in enumerate(signatures):
+                self.slots.host[(base + index) % 4096] = signature
+        elif op == HOP_WRITE:
+            signatures = [data_signature(lba + index, 0) for index in range(length)]
+        elif units:
+            for index in range(units):
+                self.slots.host[(base + index) % 4096] = self.slots.new_garbage()
+        command = Command(cmd, signatures, note)
+        command.slot_units = units
+        return command
+
+    async def run(self, op, lba=0, length=1, **kwargs):
+        """Issue one command and wait for its response."""
+        command = await self.submit(op, lba, length, **kwargs)
+        await command.wait()
+        self.check()
+        return command
+
+    async def drain(self):
+        """Wait until every queued and accepted command has its response."""
+        while self.queue or self.in_flight or self.reserved_tags:
+            self.freed.clear()
+            await self.freed.wait()
+            self.check()
+
+    def check(self):
+        if self.errors:
+            raise TestbenchError(self.errors[0])
+
+    def fail(self, message):
+        text = f"cycle {self.cycle}: {message}"
+        self.log.error(text)
+        self.errors.append(text)
+        raise TestbenchError(text)
+
+    # Slot ownership
+
+    def _pin_slots(self, op):
+        for beat in op.beats:
+            for unit in range(4):
+                if beat.unit_mask >> unit & 1 and beat.slots[unit].pool == POOL_HOST:
+                    self.allocator.pin(beat.slots[unit].index)
+
+    def _unpin_slots(self, op):
+        for beat in op.beats:
+            for unit in range(4):
+                if beat.unit_mask >> unit & 1 and beat.slots[unit].pool == POOL_HOST:
+                    self.allocator.unpin(beat.slots[unit].index)
+        if op.op == FOP_PROGRAM and not op.fail and op.epoch == self.nand.epoch:
+            for beat in op.beats:
+                for slot in beat.slots:
+                    if slot.pool == POOL_HOST:
+                        owner = self.allocator.owner[slot.index]
+                        if owner is not None and owner[0] == "write":
+                            self.allocator.release(slot.index)
+        self.freed.set()
+
+    # Engine
+
+    def _sample_bit(self, name):
+        text = self.read_bit[name]()
+        if text == "1":
+            return 1
+        if text == "0":
+            return 0
+        return None
+
+    def _sample_word(self, name):
+        value = self.h[name].value
+        try:
+            return value.to_unsigned()
+        except ValueError:
+            return None
+
+    async def _engine(self):
+        edge = RisingEdge(self.h["i_clk"])
+        try:
+            while True:
+                await edge
+                self.cycle += 1
+                self.nand.cycle = self.cycle
+                if self.driven.get("i_rst_n") == 0:
+                    if self.reset_requested and not self.in_reset:
+                        self._assert_reset()
+                    self._check_reset_outputs()
+                    self.reset_left -= 1
+                    if self.reset_left <= 0 and self.in_reset:
+                        self._release_reset()
+                else:
+                    self._edge()
+                    if self.reset_requested:
+                        self._assert_reset()
+                self._next_drive()
+        except Exception as error:
+            if not self.errors:
+                self.errors.append(f"cycle {self.cycle}: {error}")
+            self.log.error("testbench stopped: %s", error)
+            self.freed.set()
+            raise
+
+    def _check_reset_outputs(self):
+        self.reset_edges += 1
+        if self.reset_edges < 2:
+            return
+        for name in ["o_cmd_ready", "o_rsp_valid", "o_fdesc_valid", "o_fcomp_ready",
+                     "o_exp_tvalid", "o_mout_tvalid", "o_min_tready"]:
+            value = self._sample_bit(name)
+            if value != 0:
+                self.fail(f"{name} is {value} in reset")
+
+    def _stable(self, name, valid, payload, handshake):
+        """A valid, once asserted, holds with the same payload until the transfer."""
+        previous = self.held.get(name)
+        if previous is not None and (not valid or payload != previous):
+            self.fail(f"{name} dropped or changed before its transfer")
+        self.held[name] = payload if valid and not handshake else None
+
+    def _edge(self):
+        # Sample the outputs this cycle needs
+        rsp_valid = self._sample_bit("o_rsp_valid")
+        fdesc_valid = self._sample_bit("o_fdesc_valid")
+        mout_valid = self._sample_bit("o_mout_tvalid")
+        cmd_ready = 0
+        if self.cmd_driving is not None or not self.intake_seen:
+            cmd_ready = self._sample_bit("o_cmd_ready")
+        fcomp_ready = 0
+        if self.fcomp_driving is not None or self.cycle % 16 == 0:
+            fcomp_ready = self._sample_bit("o_fcomp_ready")
+        for name, value in (("o_cmd_ready", cmd_ready), ("o_rsp_valid", rsp_valid),
+                            ("o_fdesc_valid", fdesc_valid), ("o_fcomp_ready", fcomp_ready),
+                            ("o_mout_tvalid", mout_valid)):
+            if value is None:
+                self.fail(f"{name} is unknown out of reset")
+
+        # Completion intake stays open once the sweep is over
+        if self.fcomp_driving is not None or self.cycle % 16 == 0:
+            if fcomp_ready:
+                self.fcomp_ready_seen = True
+            elif self.fcomp_ready_seen:
+                self.fail("o_fcomp_ready fell after the sweep")
+        if self.driven.get("i_flash_idle") and not self.flash_live:
+            self.flash_live = True
+            self.log.info("cycle %d: flash idle seen after %d stale completion beats and %d "
+                          "stale metadata beats", self.cycle, self.stale_beats["completion"],
+                          self.stale_beats["metadata"])
+
+        # Metadata in beats taken before the flash is live are stale
+        if not self.flash_live and self._sample_bit("o_min_tready") and \
+                self._sample_bit("i_min_tvalid"):
+            self.stale_drops += 1
+            self.stale_beats["metadata"] += 1
+
+        # Command intake
+        if cmd_ready and not self.intake_seen and self.reset_plan is not None:
+            self._intake_open()
+        elif cmd_ready and not self.intake_seen:
+            self.intake_seen = True
+        if self.cmd_driving is not None and cmd_ready:
+            self._accept(self.cmd_driving)
+            self.cmd_driving = None
+            self._drive("i_cmd_valid", 0)
+
+        # Responses
+        rsp_word = self._sample_word("o_rsp") if rsp_valid else None
+        rsp_taken = bool(rsp_valid and self.driven.get("i_rsp_ready"))
+        if rsp_valid and rsp_word is None:
+            self.fail("o_rsp is unknown while o_rsp_valid is high")
+        self._stable("o_rsp", rsp_valid, rsp_word, rsp_taken)
+        if rsp_taken:
+            self._response(HostResponse.unpack(rsp_word))
+
+        # Descriptors
+        fdesc_word = self._sample_word("o_fdesc") if fdesc_valid else None
+        fdesc_taken = bool(fdesc_valid and self.driven.get("i_fdesc_ready"))
+        if fdesc_valid and fdesc_word is None:
+            self.fail("o_fdesc is unknown while o_fdesc_valid is high")
+        self._stable("o_fdesc", fdesc_valid, fdesc_word, fdesc_taken)
+        if fdesc_valid and not self.flash_live:
+            self.fail("descriptor offered before the flash side was seen idle after reset")
+        if fdesc_taken:
+            self.descriptor_count += 1
+            self.nand.descriptor(Descriptor.unpack(fdesc_word), self.cycle)
+
+        # Completions
+        if self.fcomp_driving is not None and fcomp_ready:
+            if not self.flash_live:
+                self.stale_drops += 1
+                self.stale_beats["completion"] += 1
+            self.nand.delivered(self.cycle)
+            self.fcomp_driving = None
+            self._drive("i_fcomp_valid", 0)
+
+        # Output streams
+        mout_word = self._sample_word("o_mout_tdata") if mout_valid else None
+        self._stable("o_mout", mout_valid, mout_word,
+                     bool(mout_valid and self._sample_bit("i_mout_tready")))
+        while not self.mout.empty():
+            self._metadata_frame(self.mout.recv_nowait())
+        if self.exp.active or not self.exp.empty():
+            self.fail("export stream beat with no export in flight")
+
+        # Flash model and watchdogs
+        self.nand.tick(self.cycle)
+        if self.cycle > self.max_cycles:
+            self.fail(f"watchdog: test ran past {self.max_cycles} cycles")
+        if not self.in_flight and not self.queue:
+            self.last_progress = self.cycle
+        elif self.cycle - self.last_progress > self.stall_cycles:
+            oldest = min(self.in_flight.values(), key=lambda command: command.serial,
+                         default=None)
+            self.fail(f"watchdog: no response for {self.stall_cycles} cycles, "
+                      f"{len(self.in_flight)} in flight (oldest {oldest}), "
+                      f"{len(self.queue)} queued, flash outstanding {self.nand.outstanding()}")
+        if self.cycle - self.last_report >= 20_000:
+            self.last_report = self.cycle
+            self.log.info("cycle %d: %d accepted, %d answered, %d descriptors, "
+                          "flash outstanding %d", self.cycle, self.accepted, self.responses,
+                          self.descriptor_count, self.nand.outstanding())
+
+    def _accept(self, command):
+        self.accepted += 1
+        command.accepted = self.cycle
+        self.reserved_tags.discard(command.cmd.tag)
+        expectation = self.model.accept(command.cmd, self.cycle, command.signatures)
+        command.expectation = expectation
+        if expectation.dropped:
+            command.done.set()
+            return
+        if command.cmd.op == HOP_WRITE and command.slot_units:
+            for index in range(command.slot_units):
+                self.allocator.owner[(command.cmd.slot + index) % 4096] = ("write",
+                                                                            command.serial)
+        self.in_flight[command.cmd.tag] = command
+        self.last_progress = self.cycle
+
+    def _response(self, response):
+        command = self.in_flight.get(response.tag)
+        if command is None:
+            self.fail(f"response {response} for a tag with no command in flight")
+        cmd, expectation = self.model.respond(response.tag, self.cycle)
+        command.response = response
+        command.answered = self.cycle
+        self.responses += 1
+        self.last_progress = self.cycle
+        if response.status != expectation.status:
+            self.fail(f"{command}: status {STATUS_NAMES[response.status]}, expected "
+                      f"{STATUS_NAMES[expectation.status]}")
+        if response.hint_valid:
+            self.fail(f"{command}: reload hint for subregion {response.hint_subregion} "
+                      f"with no active subregion")
+        if cmd.op in (HOP_READ, HOP_HMREAD) and expectation.reads is not None:
+            for index, expected in enumerate(expectation.reads):
+                if expected is None:
+                    continue
+                seen = self.slots.host[(cmd.slot + index) % 4096]
+                if seen != expected:
+                    self.fail(f"{command}: unit {index} (LBA {cmd.lba + index}) holds "
+                              f"{describe(seen)}, expected {describe(expected)}")
+        if cmd.op == HOP_FLUSH:
+            missing = [signature for signature in expectation.durable
+                       if not self.nand.is_durable(signature)]
+            if missing:
+                self.fail(f"{command}: FLUSH answered with {len(missing)} of "
+                          f"{len(expectation.durable)} acknowledged units not programmed, "
+                          f"first {describe(missing[0])}")
+            self.model.flushed(expectation.durable)
+
+        # Return read slots now, write slots once programmed
+        if command.slot_units and (cmd.op != HOP_WRITE or response.status != ST_OK):
+            for index in range(command.slot_units):
+                self.allocator.release((cmd.slot + index) % 4096)
+        del self.in_flight[response.tag]
+        self.tag_free_cycle[response.tag] = self.cycle
+        command.done.set()
+        self.freed.set()
+
+    def _metadata_frame(self, frame):
+        dest = frame.tdest
+        if isinstance(dest, list):
+            self.fail(f"metadata out frame with mixed tdest {sorted(set(dest))}")
+        beats = list(frame.tdata)
+        if MSLOT_WBT_BASE <= dest < MSLOT_SUMMARY_BASE:
+            expected = self.geometry.seg_entries // 4
+            self.writeback_frames += 1
+        elif MSLOT_SUMMARY_BASE <= dest < MSLOT_PAD:
+            expected = 256
+            self.summary_frames += 1
+        else:
+            self.fail(f"metadata out frame for slot {dest}")
+        if len(beats) != expected:
+            self.fail(f"metadata out frame for slot {dest} has {len(beats)} beats, "
+                      f"expected {expected}")
+        for program in self.nand.in_flight.values():
+            if program.op == FOP_PROGRAM and not program.taken_sent and \
+                    program.epoch == self.nand.epoch and any(
+                        slot.pool == POOL_META and slot.index // 4 == dest
+                        for beat in program.beats for slot in beat.slots):
+                self.fail(f"metadata slot {dest} rewritten before {program.name()} took it")
+        self.slots.meta_frame(dest, beats)
+
+    def _next_drive(self):
+        rng = self.rng
+        backpressure = self.backpressure
+        if self.driven.get("i_rst_n") == 0:
+            held = self.reset_plan is not None and self.reset_plan["hold_idle"] > 0
+            self._drive("i_flash_idle", int(self.nand.idle() and self.min.idle() and not held))
+            if self.queue and self.reset_edges >= 2 and self.cmd_driving is None:
+                self._offer_command()
+            return
+
+        # Host command
+        if self.cmd_driving is None and self.queue and rng.random() < backpressure.cmd:
+            self._offer_command()
+        self._drive("i_rsp_ready", int(not self.hold_rsp and rng.random() < backpressure.rsp))
+        self._drive("i_fdesc_ready",
+                    int(not self.hold_fdesc and rng.random() < backpressure.fdesc))
+        self.mout.pause = rng.random() >= backpressure.mout
+        self.exp.pause = rng.random() >= backpressure.exp
+
+        # Flash side
+        if self.fcomp_driving is None and not self.nand.paused:
+            item = self.nand.peek()
+            if item is not None and item[0] == "min":
+                if not self.min_sent:
+                    _, mslot, beats, _ = item
+                    self.min.send_nowait(AxiStreamFrame(list(beats), tid=mslot))
+                    self.min_sent = True
+                elif self.min.idle():
+                    self.nand.delivered(self.cycle)
+                    self.min_sent = False
+            elif item is not None and item[0] in ("fcomp", "stray") and \
+                    rng.random() < backpressure.fcomp:
+                self.fcomp_driving = item[1]
+                self._drive("i_fcomp", item[1].pack())
+                self._drive("i_fcomp_valid", 1)
+        idle = (self.nand.idle() and self.min.idle() and self.fcomp_driving is None
+                and self.cycle >= self.idle_hold_until)
+        self._drive("i_flash_idle", int(idle))
+
+    def _offer_command(self):
+        command = self.queue.popleft()
+        self.cmd_driving = command
+        self._drive("i_cmd", command.cmd.pack())
+        self._drive("i_cmd_valid", 1)
+
+    # Flash-side injection
+
+    def inject_unknown_completion(self):
+        """Send a completion whose operation ID is not outstanding."""
+        free = [number for number in range(256) if number not in self.nand.in_flight]
+        number = self.rng.choice(free)
+        completion = Completion(id=number, kind=FCK_DONE, last=1)
+        self.nand.outbox.append(("stray", completion, None, False))
+        self.unknown_completions += 1
+        return number
+
+    def inject_read_error(self, lba, status):
+        """Make the flash unit holding the LBA's current data fail every read."""
+        content = self.model.data.get(lba)
+        places = self.nand.locate(content) if content else []
+        if len(places) != 1:
+            self.fail(f"LBA {lba} data {describe(content)} found at {len(places)} flash units")
+        if status == ST_INTEGRITY:
+            self.nand.corrupt_read(*places[0])
+        else:
+            self.nand.fail_read(*places[0])
+        self.model.inject(lba, status)
+        return places[0]
+
+    # Quiescence and registers
+
+    async def quiesce(self, quiet_cycles=400, limit=200_000):
+        """Wait until no command is in flight and the flash side stays idle."""
+        await self.drain()
+        start = self.cycle
+        quiet_since = None
+        last_descriptors = self.descriptor_count
+        while True:
+            await Timer(50 * CLOCK_PERIOD_PS, unit="ps")
+            self.check()
+            busy = (not self.nand.idle() or not self.min.idle() or
+                    self.descriptor_count != last_descriptors or not self.mout.idle())
+            last_descriptors = self.descriptor_count
+            if busy:
+                quiet_since = None
+            elif quiet_since is None:
+                quiet_since = self.cycle
+            elif self.cycle - quiet_since >= quiet_cycles:
+                return
+            if self.cycle - start > limit:
+                self.fail(f"flash side still busy {limit} cycles after the last response")
+
+    def _apb(self):
+        if self.apb is None:
+            bus = Apb4Bus(self.dut, None,
+                          signals={"psel": "i_psel", "pwrite": "i_pwrite", "paddr": "i_paddr",
+                                   "pwdata": "i_pwdata", "pready": "o_pready",
+                                   "prdata": "o_prdata"},
+                          optional_signals={"penable": "i_penable", "pstrb": "i_pstrb",
+                                            "pprot": "i_pprot", "pslverr": "o_pslverr"})
+            self.apb = ApbMaster(bus, self.h["i_clk"], seednum=self.seed)
+            self.apb.return_int = True
+            self.apb.log.setLevel(logging.WARNING)
+        return self.apb
+
+    async def read_register(self, address, error=False):
+        return await self._apb().read(address, error_expected=error)
+
+    async def write_register(self, address, value, strobe=-1, error=False):
+        await self._apb().write(address, value, strb=strobe, error_expected=error)
+
+    async def read_counter(self, index):
+        low = await self.read_register(counter_address(index))
+        high = await self.read_register(counter_address(index) + 4)
+        if high >> 16:
+            self.fail(f"counter {COUNTERS[index]} high word {high:#x} uses bits past 48")
+        return low | (high << 32)
+
+    def expected_counters(self):
+        counts = self.nand.counts
+        expected = dict(self.model.counters)
+        expected.update({
+            "PROG_HOST_UNITS": counts["host"],
+            "PROG_GC_UNITS": counts["gc"],
+            "PROG_MAP_UNITS": counts["map"],
+            "PROG_SUMMARY_UNITS": counts["summary"],
+            "PROG_PAD_UNITS": counts["pad"],
+            "ERASES": counts["erases"],
+            "PROGRAM_FAILS": counts["program_fails"],
+            "ERASE_FAILS": counts["erase_fails"],
+            "READ_FAILS": counts["read_fails"],
+            "UNKNOWN_COMPLETIONS": self.unknown_completions,
+            "STALE_DROPS": self.stale_drops,
+            "MAP_READS": counts["map_reads"],
+        })
+        programmed_pages = counts["map"] // self.geometry.map_page_units
+        expected["MAP_WRITEBACKS"] = (programmed_pages, self.writeback_frames)
+        return expected
+
+    async def check_counters(self):
+        """Read every counter over APB and compare it with the model."""
+        expected = self.expected_counters()
+        mismatches = []
+        for name in COUNTERS:
+            seen = await self.read_counter(COUNTER_INDEX[name])
+            want = expected[name]
+            if isinstance(want, tuple):
+                good = want[0] <= seen <= want[1]
+                text = f"{want[0]} to {want[1]}"
+            else:
+                good = seen == want
+                text = str(want)
+            self.log.info("counter %-20s %8d  expected %s", name, seen, text)
+            if not good:
+                mismatches.append(f"{name} is {seen}, expected {text}")
+        if mismatches:
+            self.fail("counter mismatch: " + "; ".join(mismatches))
+
+    async def check_identity(self):
+        ident = await self.read_register(REG_ID)
+        if ident != ID_VALUE:
+            self.fail(f"ID register is {ident:#x}, expected {ID_VALUE:#x}")
+        geometry = await self.read_register(REG_GEOMETRY)
+        if geometry != self.geometry.geometry_register():
+            self.fail(f"GEOMETRY register is {geometry:#x}, expected "
+                      f"{self.geometry.geometry_register():#x}")
+
+    async def check_status(self):
+        """STATUS and POOL of an idle block with no key and no failure."""
+        status = await self.read_register(REG_STATUS)
+        if status != 0x3:
+            self.fail(f"STATUS is {status:#x}, expected sweep done and flash live only (0x3)")
+        pool = await self.read_register(REG_POOL)
+        free = pool & 0x7FF
+        retired = (pool >> 16) & 0x7FF
+        opened = len(self.nand.programmed_sbs)
+        streams = 3 if self.geometry.cold_stream_en else 2
+        low = self.geometry.superblocks - opened - streams
+        high = self.geometry.superblocks - opened
+        self.log.info("POOL: %d free, %d retired, %d superblocks programmed", free, retired,
+                      opened)
+        if retired or not low <= free <= high:
+            self.fail(f"POOL is {free} free and {retired} retired, expected {low} to {high} "
+                      f"free and none retired")
+
+    async def finish(self, verify=True):
+        """Flush, check durability, read back every touched LBA and compare the counters."""
+        flush = await self.run(HOP_FLUSH)
+        if flush.status != ST_OK:
+            self.fail(f"final FLUSH answered {STATUS_NAMES[flush.status]}")
+        for lba, signature in self.model.data.items():
+            if not self.nand.is_durable(signature):
+                self.fail(f"LBA {lba}: latest write {describe(signature)} is not in flash "
+                          f"after the final FLUSH")
+        if verify:
+            await self.verify_all()
+        await self.quiesce()
+        summaries = self.nand.check_summaries()
+        programs = self.nand.check_sequence()
+        self.log.info("%d summaries checked against the units they list, %d program sequence "
+                      "numbers without a gap", summaries, programs)
+        await self.check_counters()
+        await self.check_status()
+        self.log.info("cycle %d: %d commands, %d descriptors, %d map writebacks streamed",
+                      self.cycle, self.responses, self.descriptor_count, self.writeback_frames)
+
+    async def verify_all(self, lbas=None):
+        """Read back LBAs in runs of 256 and compare them with the model."""
+        if lbas is None:
+            lbas = sorted(self.model.data)
+        runs = []
+        for lba in lbas:
+            if runs and runs[-1][0] + runs[-1][1] == lba and runs[-1][1] < 256:
+                runs[-1][1] += 1
+            else:
+                runs.append([lba, 1])
+        self.log.info("reading back %d LBAs in %d commands", len(lbas), len(runs))
+        pending = []
+        for lba, length in runs:
+            pending.append(await self.submit(HOP_READ, lba, length, note="readback"))
+        for command in pending:
+            await command.wait()
+        self.check()

@@ -1,0 +1,85 @@
+"""Random host traffic."""
+
+import zlib
+
+import cocotb
+
+from model.encodings import HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE
+
+# Keep every test's writes, overwrites included, well inside the free pool, because the
+# block has no garbage collection yet
+WRITE_BUDGET = 20_000
+
+
+def test_seed(name):
+    """Seed of one test, fixed by the run's seed and the test's name."""
+    return (cocotb.RANDOM_SEED ^ zlib.crc32(name.encode())) & 0xFFFFFFFF
+
+
+def timeout_ns(cycles):
+    """Simulated time of a cycle budget, with margin, for cocotb's own timeout."""
+    return int(cycles * 2.778 * 1.5) + 100_000
+
+
+class Mix:
+    """Weights of the operations and the length distribution of random commands."""
+
+    def __init__(self, write=4, read=4, unmap=1, flush=0.2, long_share=0.05, short_max=16):
+        self.weights = [(HOP_WRITE, write), (HOP_READ, read), (HOP_UNMAP, unmap),
+                        (HOP_FLUSH, flush)]
+        self.long_share = long_share
+        self.short_max = short_max
+
+    def pick(self, rng):
+        total = sum(weight for _, weight in self.weights)
+        point = rng.random() * total
+        for op, weight in self.weights:
+            point -= weight
+            if point < 0:
+                return op
+        return self.weights[-1][0]
+
+    def length(self, rng):
+        if rng.random() < self.long_share:
+            return rng.choice([256, rng.randint(17, 256)])
+        return rng.randint(1, self.short_max)
+
+
+async def random_traffic(env, commands, mix=None, lba_low=0, lba_high=None, hot=None,
+                         write_budget=WRITE_BUDGET, report_every=200):
+    """Issue random commands back to back and wait for all of them.
+
+    hot, if given, is a list of LBAs that about half of the commands start at, so that
+    reads, writes and unmaps meet on the same LBAs while in flight.
+    """
+    rng = env.rng
+    mix = mix or Mix()
+    if lba_high is None:
+        lba_high = env.geometry.user_lbas
+    issued = []
+    written = 0
+    for number in range(commands):
+        op = mix.pick(rng)
+        length = mix.length(rng)
+        if hot and rng.random() < 0.5:
+            lba = rng.choice(hot)
+        else:
+            lba = rng.randrange(lba_low, lba_high)
+        length = max(1, min(length, lba_high - lba))
+        if op == HOP_WRITE:
+            if env.model.write_id + length > write_budget:
+                op = HOP_READ
+            else:
+                written += length
+        if op == HOP_FLUSH:
+            command = await env.submit(HOP_FLUSH)
+        else:
+            command = await env.submit(op, lba, length)
+        issued.append(command)
+        if report_every and (number + 1) % report_every == 0:
+            env.log.info("cycle %d: %d of %d random commands issued, %d units written",
+                         env.cycle, number + 1, commands, written)
+    for command in issued:
+        await command.wait()
+    env.check()
+    return written
