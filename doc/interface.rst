@@ -572,7 +572,7 @@ n   Counter                     Counts
 24  INTEGRITY_ERRORS            units with an integrity error
 25  MAP_LOSS_CLEARED            leftover valid counts cleared under map loss
 26  MAP_READS                   map page reads issued
-27  MAP_WRITEBACKS              map pages written back
+27  MAP_WRITEBACKS              map pages streamed out for writeback
 28  INVALID_COMMANDS            commands answered with INVALID
 === =========================== ===============================================
 
@@ -699,6 +699,10 @@ generation exhausted         EXPORT completes with ROTATE_KEY until the next
 
 Reset
 -----
+
+Every ready of the block is low from the first clock edge at which reset is
+sampled until the sweep has ended. An operation whose descriptor beats were
+cut off by the reset is incomplete, and the flash side must discard it.
 
 Reset returns the block to the formatted state. Every LBA is UNMAPPED, every
 superblock is free, unerased and at erase count zero, no subregion is
