@@ -111,7 +111,8 @@ Metadata slots  Use
 8 to 15         map page writeback of writeback table entry 0 to 7
 16, 17, 18      summary of the host, GC and cold stream
 19              pad data (content is never read back)
-20 to 31        unused
+20, 21          summary reads of the garbage collector
+22 to 31        unused
 =============== ============================================================
 
 Host interface
@@ -762,6 +763,58 @@ read-only                        cfl_alloc      cfl_cmd        1 bit
 
 Until cfl_gc and cfl_hmap are instantiated, their inputs to other units are
 tied inactive in ``cfl_top`` and the dirty-bit set is always ready.
+
+Garbage collection between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================================== ============== ============== ====================
+Interface                           From           To             Payload
+=================================== ============== ============== ====================
+valid count after a change          cfl_alloc      cfl_gc         superblock, count
+(no ready)
+superblock closed (no ready)        cfl_alloc      cfl_gc         superblock, erase
+                                                                  count
+superblock to retire (no ready)     cfl_alloc      cfl_gc         superblock
+placement credit (no ready)         cfl_alloc      cfl_gc         units added and
+                                                                  removed this cycle
+host hold                           cfl_gc         cfl_alloc      1 bit
+relocation                          cfl_gc         cfl_alloc      ``reloc_req_t``
+relocation event (no ready)         cfl_alloc      cfl_gc         ``reloc_evt_t``
+release                             cfl_gc         cfl_alloc      ``sb_release_t``
+clear leftover count (no ready)     cfl_gc         cfl_alloc      superblock
+summary read                        cfl_gc         cfl_fsch       ``srd_req_t``
+summary read done (no ready)        cfl_fsch       cfl_gc         ``srd_done_t``
+summary beats                       cfl_map        cfl_gc         beat, last, slot
+forced writeback                    cfl_gc         cfl_map        segment
+=================================== ============== ============== ====================
+
+``cfl_gc`` mirrors every superblock's valid count from the reports of
+``cfl_alloc`` and keeps its two tournament trees from them and from the
+closed reports. A victim's summaries are read one unit at a time into
+metadata slot 20 or 21, with the summary read class of ``cfl_fsch`` (queued
+as GC reads), and ``cfl_map`` forwards the metadata in beats of those slots
+to ``cfl_gc``. Each live data unit gets a GC slot and a pending-table tag. It
+is read in a full-page GC read, then handed to ``cfl_alloc`` as a
+relocation, which reports PLACED with the new PPA, TAKEN once its die
+group's data has been taken (the GC slot is then free) and DONE with the
+program's status. After DONE without failure ``cfl_gc`` sends CAS(LBA, old
+PPA -> new PPA). After a failed DONE it reads the unit again from its old
+PPA. A live map page is relocated by a forced writeback of its segment, which
+writes the segment's current content as a new map page, loading it first if
+it is not resident.
+
+When the victim's count is zero and its last CAS has been answered,
+``cfl_gc`` flips the read epoch, waits until the old epoch is empty and
+releases the victim. ``cfl_alloc`` appends a released superblock to the free
+pool unerased, or retires it for good when ``retire`` is set. A superblock
+closed by a program failure is reported to retire once every unit that was
+programmed in it has had its CAS answered, and ``cfl_gc`` takes it ahead of
+any other victim and walks it by reading every programmed die group and
+checking each unit's OOB instead of its summaries.
+
+A failed map page program never reaches ``cfl_map``: ``cfl_alloc`` places the
+page again from its metadata slot and sends a new placement, and the map
+takes the latest placement of a segment as its PPA.
 
 Write path between units
 ~~~~~~~~~~~~~~~~~~~~~~~~

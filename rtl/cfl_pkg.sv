@@ -60,6 +60,7 @@ package cfl_pkg;
   localparam int MSLOT_WBT_BASE = 8;
   localparam int MSLOT_SUMMARY_BASE = 16;
   localparam int MSLOT_PAD = 19;
+  localparam int MSLOT_GC_SUMMARY_BASE = 20;
 
   // Stream beats
   localparam int BEAT_W = 128;
@@ -334,6 +335,44 @@ package cfl_pkg;
     logic [UNITS_PER_PAGE-1:0] fail;
     oob_t [UNITS_PER_PAGE-1:0] oob;
   } grd_done_t;
+
+  // Relocation of one live unit
+  typedef struct packed {
+    logic [GC_PEND_W-1:0] tag;
+    logic [LBA_W-1:0]     lba;
+    logic [GC_SLOT_W-1:0] gslot;
+    logic                 cold;
+  } reloc_req_t;
+
+  typedef enum logic [1:0] {
+    RELOC_PLACED = 2'd0,
+    RELOC_TAKEN  = 2'd1,
+    RELOC_DONE   = 2'd2
+  } reloc_kind_e;
+
+  typedef struct packed {
+    logic [GC_PEND_W-1:0] tag;
+    reloc_kind_e          kind;
+    ppa_t                 ppa;
+    logic                 fail;
+  } reloc_evt_t;
+
+  // Summary read into a metadata slot
+  typedef struct packed {
+    ppa_t                   ppa;
+    logic [META_SLOT_W-1:0] mslot;
+  } srd_req_t;
+
+  typedef struct packed {
+    logic [META_SLOT_W-1:0] mslot;
+    logic                   fail;
+  } srd_done_t;
+
+  // Victim handed back to the allocator
+  typedef struct packed {
+    logic [SB_W-1:0] sb;
+    logic            retire;
+  } sb_release_t;
 
   // Configuration from the register file
   typedef struct packed {
