@@ -22,3 +22,43 @@ $(ELAB): elab-%:
 	gatesyn lint --top $(TOP) --rules chip --no-latches \
 	  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) \
 	  $(SOURCES) $(addprefix -G,$(PARAMS_$*))
+
+# Synthesis at the slow corner
+
+# Take the slow-corner cells and the macros from the ASAP7 platform
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(MACROS:%=$(ASAP7_DIR)/lef/%.lef)
+
+# Leave out the cells that the platform bars
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_EFFORT ?= medium
+
+# List the macro Liberty files last, because the first library sets the units
+SYNTH_ARGS = -top $(TOP) -filelist $(FILELIST) -sdc syn/$(TOP).sdc -reset i_rst_n \
+  -define CFL_ASAP7_MACROS -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
+  -rc $(ASAP7_DIR)/setRC.tcl $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+  $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)) \
+  $(addprefix -lef ,$(SYNTH_LEFS))
+
+SYNTH := $(CONFIGS:%=synth-%)
+.PHONY: synth $(SYNTH)
+
+synth: synth-full
+
+# Synthesize one configuration, then show the layout estimate and the summary
+$(SYNTH): synth-%:
+	@echo "== synthesize $* (gatesyn, slow corner)"
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 platform at '$(ASAP7_DIR)': set FLOW_HOME or ASAP7_DIR"; exit 1; }
+	@rm -rf $(BUILD)/synth/$* && mkdir -p $(BUILD)/synth/$*
+	gatesyn tools/synth.tcl $(SYNTH_ARGS) -out $(BUILD)/synth/$* \
+	  $(addprefix -param ,$(PARAMS_$*)) 2>&1 | tee $(BUILD)/synth/$*/synth.log
+	@grep -q "\[FLOW-040\]" $(BUILD)/synth/$*/synth.log || { echo "no FLOW-040 result in the log"; exit 1; }
+	@grep -hE "\[FLOW-04[02]\]" $(BUILD)/synth/$*/synth.log
+	@cat $(BUILD)/synth/$*/summary.txt
