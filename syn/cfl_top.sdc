@@ -1,0 +1,28 @@
+# Curitiba-FTL block constraints
+
+# Define the 360 MHz clock
+create_clock -name i_clk -period 2778 [get_ports i_clk]
+
+# Budget the ports
+# The neighbouring blocks run on the same clock and register their ports, so
+# each side of a port is given a quarter of the period for logic and wire.
+# The negative output minimum is the 20 ps hold time of the receiving flop.
+set input_delay_max 700
+set input_delay_min 50
+set output_delay_max 700
+set output_delay_min -20
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+# Set the input delays
+set_input_delay -clock i_clk -max $input_delay_max $data_inputs
+set_input_delay -clock i_clk -min $input_delay_min $data_inputs
+
+# Set the output delays
+set_output_delay -clock i_clk -max $output_delay_max $data_outputs
+set_output_delay -clock i_clk -min $output_delay_min $data_outputs
+
+# Drive the inputs and load the outputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
