@@ -114,6 +114,8 @@ module cfl_cmd
   logic       [      LEN_W-1:0] units_left_r       [TAGS];
   logic       [      LEN_W-1:0] units_left_nxt     [TAGS];
   logic       [        WBI_W:0] flush_head_r       [TAGS];
+  logic       [      WBI_W-1:0] flush_newest_r     [TAGS];
+  logic       [      WBI_W-1:0] flush_pad_wbi;
   logic       [       TAGS-1:0] flush_pad_r;
   logic       [       TAGS-1:0] flush_pad_nxt;
   logic       [       TAGS-1:0] tag_busy;
@@ -160,7 +162,10 @@ module cfl_cmd
   logic       [      WBI_W-1:0] unit_pad_wbi;
   logic                         flush_pad_any;
   logic       [       TAGS-1:0] flush_pad_grant;
+  // The flush pad is selected by its one-hot grant, not by index
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [      TAG_W-1:0] flush_pad_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         padw_open;
   logic                         pick_flush_pad;
   logic                         flush_pad_load;
@@ -450,9 +455,11 @@ module cfl_cmd
     end
   end
 
+  // Keep the newest entry beside the head, so that the pad path has no subtract
   always_ff @(posedge i_clk) begin
     if (act_flush) begin
-      flush_head_r[cmd_r.tag] <= cmd_head_r;
+      flush_head_r[cmd_r.tag]   <= cmd_head_r;
+      flush_newest_r[cmd_r.tag] <= cmd_head_r[WBI_W-1:0] - 1'b1;
     end
   end
 
@@ -531,10 +538,18 @@ module cfl_cmd
     end
   end
 
+  // Select the granted flush by its one-hot grant
+  always_comb begin
+    flush_pad_wbi = '0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      flush_pad_wbi = flush_pad_wbi | (flush_newest_r[tag] & {WBI_W{flush_pad_grant[tag]}});
+    end
+  end
+
   // Pad the die group of the newest entry before the flush
   always_ff @(posedge i_clk) begin
     if (flush_pad_load) begin
-      padw_wbi_r <= flush_head_r[flush_pad_index][WBI_W-1:0] - 1'b1;
+      padw_wbi_r <= flush_pad_wbi;
     end else if (padw_open) begin
       padw_wbi_r <= unit_pad_wbi;
     end
