@@ -161,7 +161,7 @@ model: $(MODELS:%=model-%)
 $(MODELS:%=model-%): model-%:
 	@mkdir -p $(BUILD)/murphi
 	@echo "== model $*"
-	rumur dv/murphi/$*.m -o $(BUILD)/murphi/$*.c
+	rumur --pack-state off dv/murphi/$*.m -o $(BUILD)/murphi/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/murphi/$* $(BUILD)/murphi/$*.c -lpthread
 	timeout $(MODEL_TIMEOUT) $(BUILD)/murphi/$* | tee $(BUILD)/murphi/$*.log
 

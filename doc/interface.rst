@@ -601,7 +601,8 @@ its directory entry and valid count cover every unit of it.
 
 Anything that waits on a placed but unprogrammed unit asks for its die group
 to be padded, in whichever stream it is: a parked read, a flush, an MSHR
-waiting on a writeback, and a superblock waiting to close. Pad units have
+waiting on a writeback, a superblock waiting to close, and a GC victim
+waiting on the programs of its relocations or of a forced map writeback. Pad units have
 OOB PAD and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
@@ -812,6 +813,9 @@ programmed in it has had its CAS answered, and ``cfl_gc`` takes it ahead of
 any other victim and walks it by reading every programmed die group and
 checking each unit's OOB instead of its summaries.
 
+``cfl_gc`` asks for the die groups of the relocations and forced writebacks
+that it waits on to be padded, because nothing else may fill them.
+
 A failed map page program never reaches ``cfl_map``: ``cfl_alloc`` places the
 page again from its metadata slot and sends a new placement, and the map
 takes the latest placement of a segment as its PPA.
@@ -875,7 +879,10 @@ writeback table entries:
   die group of every placed writeback is padded once, so the wait ends
   after one program.
 
-A replayed waiter always proceeds as a hit. While an MSHR replays, from the
+A replayed waiter always proceeds as a hit. A replay is decided ahead of a
+request that waits in stage A, because that request may wait for the victim
+slot or the waiter entry that only the end of the replay frees. A slot that
+a request in stage B, C or D uses is never chosen as a victim. While an MSHR replays, from the
 cycle after its replay starts until its last waiter leaves stage A, no
 external request is decided, and MSHRs that are ready replay lowest index
 first. The MSHR is freed in the cycle its last waiter leaves stage A, and a
@@ -895,7 +902,10 @@ handed over in stage C, so it always reaches ``cfl_alloc`` before the CAS
 answer. WRITE and UNMAP responses, and the answers of GC CASes, are queued
 in order behind their dirty-bit set (a failed GC CAS sets no dirty bit).
 Stage C holds while the valid-count port is not ready or is taken by a
-directory update, and while the response queue is full.
+directory update, and while the response queue is full. While stage C holds,
+it takes stage D's word whenever stage D writes the same slot and word, so
+that a held CAS never compares against a value that an older request has
+already replaced.
 
 Stage D (write). The word is written to the bank and the slot is marked
 dirty by every WRITE, UNMAP and successful CAS, even when the value is
@@ -913,7 +923,9 @@ segment read the directory. Each miss streams out its own dirty victim and
 finishes any wait on a writeback of its segment before it reads the
 directory. A map read is issued only after flash live.
 
-A join in the cycle of an epoch flip counts for the epoch before the flip.
+Map reads need no read epoch, because a segment's fill completes before its
+directory entry can move off a victim. A join in the cycle of an epoch flip
+counts for the epoch before the flip.
 A map loss set in the same cycle as its clear stays set.
 
 Test geometry and test plan
