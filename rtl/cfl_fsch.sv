@@ -12,6 +12,7 @@ module cfl_fsch
     parameter int MAP_PAGE_UNITS = 4,
     parameter int HREAD_DEPTH = 16,
     parameter int GREAD_DEPTH = 8,
+    parameter int SREAD_DEPTH = 2,
     parameter int MREAD_DEPTH = MSHRS,
     parameter int PROG_DEPTH = PLANES,
     parameter int ERASE_DEPTH = 2,
@@ -52,6 +53,12 @@ module cfl_fsch
     input  grd_req_t  i_grd,
     output logic      o_grd_done_valid,
     output grd_done_t o_grd_done,
+
+    input  logic      i_srd_valid,
+    output logic      o_srd_ready,
+    input  srd_req_t  i_srd,
+    output logic      o_srd_done_valid,
+    output srd_done_t o_srd_done,
 
     input  logic        i_prog_valid,
     output logic        o_prog_ready,
@@ -107,11 +114,13 @@ module cfl_fsch
   logic [DIES-1:0] hrd_die_hit;
   logic [DIES-1:0] mrd_die_hit;
   logic [DIES-1:0] grd_die_hit;
+  logic [DIES-1:0] srd_die_hit;
   logic [DIES-1:0] prog_die_hit;
   logic [DIES-1:0] erase_die_hit;
   logic [DIES-1:0] hrd_room;
   logic [DIES-1:0] mrd_room;
   logic [DIES-1:0] grd_room;
+  logic [DIES-1:0] srd_room;
   logic [DIES-1:0] prog_room;
   logic [DIES-1:0] erase_room;
   logic zero_full;
@@ -119,6 +128,7 @@ module cfl_fsch
   logic hrd_accept;
   logic mrd_accept;
   logic grd_accept;
+  logic srd_accept;
   logic prog_accept;
   logic erase_accept;
 
@@ -127,6 +137,7 @@ module cfl_fsch
       hrd_die_hit[die]   = (i_hrd.ppa.die == DIE_W'(die));
       mrd_die_hit[die]   = (i_mrd.ppa.die == DIE_W'(die));
       grd_die_hit[die]   = (i_grd.ppa.die == DIE_W'(die));
+      srd_die_hit[die]   = (i_srd.ppa.die == DIE_W'(die));
       prog_die_hit[die]  = (i_prog.die == DIE_W'(die));
       erase_die_hit[die] = (i_erase.die == DIE_W'(die));
     end
@@ -135,12 +146,14 @@ module cfl_fsch
   assign o_hrd_ready = sweep_done_r && (i_hrd.zero ? !zero_full : |(hrd_die_hit & hrd_room));
   assign o_mrd_ready = sweep_done_r && |(mrd_die_hit & mrd_room);
   assign o_grd_ready = sweep_done_r && |(grd_die_hit & grd_room);
+  assign o_srd_ready = sweep_done_r && |(srd_die_hit & srd_room);
   assign o_prog_ready = sweep_done_r && |(prog_die_hit & prog_room);
   assign o_erase_ready = sweep_done_r && |(erase_die_hit & erase_room);
 
   assign hrd_accept = i_hrd_valid && o_hrd_ready;
   assign mrd_accept = i_mrd_valid && o_mrd_ready;
   assign grd_accept = i_grd_valid && o_grd_ready;
+  assign srd_accept = i_srd_valid && o_srd_ready;
   assign prog_accept = i_prog_valid && o_prog_ready;
   assign erase_accept = i_erase_valid && o_erase_ready;
 
@@ -186,6 +199,7 @@ module cfl_fsch
         .DIE           (die),
         .HREAD_DEPTH   (HREAD_DEPTH),
         .GREAD_DEPTH   (GREAD_DEPTH),
+        .SREAD_DEPTH   (SREAD_DEPTH),
         .MREAD_DEPTH   (MREAD_DEPTH),
         .PROG_DEPTH    (PROG_DEPTH),
         .ERASE_DEPTH   (ERASE_DEPTH)
@@ -202,6 +216,9 @@ module cfl_fsch
         .i_grd_push   (grd_accept && grd_die_hit[die]),
         .i_grd        (i_grd),
         .o_grd_room   (grd_room[die]),
+        .i_srd_push   (srd_accept && srd_die_hit[die]),
+        .i_srd        (i_srd),
+        .o_srd_room   (srd_room[die]),
         .i_prog_push  (prog_accept && prog_die_hit[die]),
         .i_prog       (i_prog),
         .o_prog_room  (prog_room[die]),
@@ -423,6 +440,8 @@ module cfl_fsch
       .o_mrd_done        (o_mrd_done),
       .o_grd_done_valid  (o_grd_done_valid),
       .o_grd_done        (o_grd_done),
+      .o_srd_done_valid  (o_srd_done_valid),
+      .o_srd_done        (o_srd_done),
       .o_prog_evt_valid  (o_prog_evt_valid),
       .o_prog_evt        (o_prog_evt),
       .o_erase_done_valid(o_erase_done_valid),
@@ -468,8 +487,14 @@ module cfl_fsch
       if (o_mrd_done_valid) begin
         mslot_busy_r[o_mrd_done.mslot] <= 1'b0;
       end
+      if (o_srd_done_valid) begin
+        mslot_busy_r[o_srd_done.mslot] <= 1'b0;
+      end
       if (mrd_accept) begin
         mslot_busy_r[i_mrd.mslot] <= 1'b1;
+      end
+      if (srd_accept) begin
+        mslot_busy_r[i_srd.mslot] <= 1'b1;
       end
       if (o_fdesc_valid && i_fdesc_ready) begin
         op_open_r    <= !o_fdesc.last;
@@ -513,6 +538,17 @@ module cfl_fsch
   a_mslot_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mrd_done_valid |-> mslot_busy_r[o_mrd_done.mslot]);
+  a_srd_mslot_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      srd_accept |-> !mslot_busy_r[i_srd.mslot]
+      || (o_srd_done_valid && (o_srd_done.mslot == i_srd.mslot)));
+  a_srd_mslot_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_srd_valid |-> i_srd.mslot inside {META_SLOT_W'(MSLOT_GC_SUMMARY_BASE),
+      META_SLOT_W'(MSLOT_GC_SUMMARY_BASE + 1)});
+  a_srd_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_srd_done_valid |-> mslot_busy_r[o_srd_done.mslot]);
   a_fdesc_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       op_open_r |-> o_fdesc_valid && (o_fdesc.id == op_open_id_r));
@@ -524,14 +560,16 @@ module cfl_fsch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |(die_request) && live_r |-> die_id_any);
   a_ready_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_sweep_done |-> !(o_hrd_ready || o_mrd_ready || o_grd_ready || o_prog_ready
-      || o_erase_ready || o_fcomp_ready));
+      !o_sweep_done |-> !(o_hrd_ready || o_mrd_ready || o_grd_ready || o_srd_ready
+      || o_prog_ready || o_erase_ready || o_fcomp_ready));
   a_hrd_stable :
   assert property (p_held(i_hrd_valid, o_hrd_ready, i_hrd));
   a_mrd_stable :
   assert property (p_held(i_mrd_valid, o_mrd_ready, i_mrd));
   a_grd_stable :
   assert property (p_held(i_grd_valid, o_grd_ready, i_grd));
+  a_srd_stable :
+  assert property (p_held(i_srd_valid, o_srd_ready, i_srd));
   a_prog_stable :
   assert property (p_held(i_prog_valid, o_prog_ready, i_prog));
   a_erase_stable :
@@ -548,6 +586,10 @@ module cfl_fsch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grd_valid |-> 32'(i_grd.ppa.die) < DIES
       && 32'(i_grd.ppa.sb) < SUPERBLOCKS && 32'(i_grd.ppa.page) < PAGES);
+  a_srd_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_srd_valid |-> 32'(i_srd.ppa.die) < DIES
+      && 32'(i_srd.ppa.sb) < SUPERBLOCKS && 32'(i_srd.ppa.page) < PAGES);
   a_prog_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prog_valid |-> 32'(i_prog.die) < DIES

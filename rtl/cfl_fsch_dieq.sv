@@ -7,6 +7,7 @@ module cfl_fsch_dieq
     parameter int DIE = 0,
     parameter int HREAD_DEPTH = 16,
     parameter int GREAD_DEPTH = 8,
+    parameter int SREAD_DEPTH = 2,
     parameter int MREAD_DEPTH = 8,
     parameter int PROG_DEPTH = 8,
     parameter int ERASE_DEPTH = 2,
@@ -27,6 +28,10 @@ module cfl_fsch_dieq
     input  logic     i_grd_push,
     input  grd_req_t i_grd,
     output logic     o_grd_room,
+
+    input  logic     i_srd_push,
+    input  srd_req_t i_srd,
+    output logic     o_srd_room,
 
     input  logic      i_prog_push,
     input  prog_req_t i_prog,
@@ -56,6 +61,7 @@ module cfl_fsch_dieq
   localparam int CLASS_PROG = 3;
   localparam int CLASS_ERASE = 4;
   localparam int CLASSES = 5;
+  localparam int CLASS_SREAD = 5;
 
   localparam int PLANE_SEL_W = (PLANES > 1) ? $clog2(PLANES) : 1;
   localparam int HPOS_W = PLANE_SEL_W + UNIT_W;
@@ -90,6 +96,7 @@ module cfl_fsch_dieq
   localparam int HREAD_W = $bits(hread_entry_t);
   localparam int GREAD_W = $bits(gread_entry_t);
   localparam int MREAD_W = $bits(mrd_req_t);
+  localparam int SREAD_W = $bits(srd_req_t);
   localparam int PROG_W = $bits(prog_entry_t);
 
   // Host read queue
@@ -158,6 +165,28 @@ module cfl_fsch_dieq
       .o_data     (gr_data),
       .i_remove   (gr_remove)
   );
+
+  // Summary read queue, part of the GC read class
+  srd_req_t sr_head;
+  logic sr_pop;
+  logic sr_empty;
+  logic sr_full;
+
+  cfl_fsch_fifo #(
+      .DEPTH(SREAD_DEPTH),
+      .WIDTH(SREAD_W)
+  ) u_sread (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_srd_push),
+      .i_push_data(i_srd),
+      .i_pop      (sr_pop),
+      .o_head     (sr_head),
+      .o_empty    (sr_empty),
+      .o_full     (sr_full)
+  );
+
+  assign o_srd_room = !sr_full;
 
   // Map read queue
   mrd_req_t mr_head;
@@ -246,6 +275,8 @@ module cfl_fsch_dieq
   logic [HREAD_DEPTH-1:0] plan_hsel_nxt;
   logic [GREAD_DEPTH-1:0] plan_gsel_r;
   logic [GREAD_DEPTH-1:0] plan_gsel_nxt;
+  logic plan_summary_r;
+  logic plan_summary_nxt;
   logic [PAGE_KEY_W-1:0] plan_key_r;
   logic [PAGE_KEY_W-1:0] plan_key_nxt;
   logic [PLANES-1:0] plan_rest_r;
@@ -266,6 +297,7 @@ module cfl_fsch_dieq
   logic [PLANES-1:0] hr_planes;
   logic [PLANES-1:0] gr_planes;
   logic [PLANES-1:0] mr_planes;
+  logic [PLANES-1:0] sr_planes;
 
   logic [PLANES-1:0] cur_onehot;
   logic [PLANE_W-1:0] cur_plane;
@@ -275,7 +307,7 @@ module cfl_fsch_dieq
   // Find classes with work
   assign waiting[CLASS_HREAD] = hr_any;
   assign waiting[CLASS_MREAD] = !mr_empty;
-  assign waiting[CLASS_GREAD] = gr_any;
+  assign waiting[CLASS_GREAD] = gr_any || !sr_empty;
   assign waiting[CLASS_PROG]  = (groups_r != '0);
   assign waiting[CLASS_ERASE] = !er_empty;
 
@@ -323,6 +355,8 @@ module cfl_fsch_dieq
     end
     mr_planes = '0;
     mr_planes[mr_head.ppa.plane[PLANE_SEL_W-1:0]] = 1'b1;
+    sr_planes = '0;
+    sr_planes[sr_head.ppa.plane[PLANE_SEL_W-1:0]] = 1'b1;
   end
 
   // Walk the planes of the current operation in ascending order
@@ -341,10 +375,11 @@ module cfl_fsch_dieq
   always_comb begin
     plan_valid_nxt = plan_valid_r;
     plan_class_nxt = plan_class_r;
-    plan_hsel_nxt  = plan_hsel_r;
-    plan_gsel_nxt  = plan_gsel_r;
-    plan_key_nxt   = plan_key_r;
-    plan_rest_nxt  = plan_rest_r;
+    plan_hsel_nxt = plan_hsel_r;
+    plan_gsel_nxt = plan_gsel_r;
+    plan_summary_nxt = plan_summary_r;
+    plan_key_nxt = plan_key_r;
+    plan_rest_nxt = plan_rest_r;
     if (i_take) begin
       if (beat_last) begin
         plan_valid_nxt = 1'b0;
@@ -354,12 +389,15 @@ module cfl_fsch_dieq
     end else if (!busy_r && !i_grant) begin
       plan_valid_nxt = |waiting;
       plan_class_nxt = pick_class;
-      plan_hsel_nxt  = hr_select;
-      plan_gsel_nxt  = gr_select;
-      plan_key_nxt   = (pick_class == CLASS_W'(CLASS_HREAD)) ? hr_head_key : gr_head_key;
+      plan_hsel_nxt = hr_select;
+      plan_gsel_nxt = gr_select;
+      plan_key_nxt = (pick_class == CLASS_W'(CLASS_HREAD)) ? hr_head_key : gr_head_key;
+
+      // Summary reads go ahead of data reads within the GC class
+      plan_summary_nxt = !sr_empty;
       case (pick_class)
         CLASS_W'(CLASS_HREAD): plan_rest_nxt = hr_planes;
-        CLASS_W'(CLASS_GREAD): plan_rest_nxt = gr_planes;
+        CLASS_W'(CLASS_GREAD): plan_rest_nxt = sr_empty ? gr_planes : sr_planes;
         CLASS_W'(CLASS_MREAD): plan_rest_nxt = mr_planes;
         CLASS_W'(CLASS_ERASE): plan_rest_nxt = '1;
         default:               plan_rest_nxt = '0;
@@ -401,38 +439,42 @@ module cfl_fsch_dieq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      plan_valid_r  <= 1'b0;
-      plan_class_r  <= '0;
-      plan_hsel_r   <= '0;
-      plan_gsel_r   <= '0;
-      plan_key_r    <= '0;
-      plan_rest_r   <= '0;
-      busy_r        <= 1'b0;
-      outstanding_r <= '0;
-      skip_r        <= '0;
-      groups_r      <= '0;
+      plan_valid_r   <= 1'b0;
+      plan_class_r   <= '0;
+      plan_hsel_r    <= '0;
+      plan_gsel_r    <= '0;
+      plan_summary_r <= 1'b0;
+      plan_key_r     <= '0;
+      plan_rest_r    <= '0;
+      busy_r         <= 1'b0;
+      outstanding_r  <= '0;
+      skip_r         <= '0;
+      groups_r       <= '0;
     end else begin
-      plan_valid_r  <= plan_valid_nxt;
-      plan_class_r  <= plan_class_nxt;
-      plan_hsel_r   <= plan_hsel_nxt;
-      plan_gsel_r   <= plan_gsel_nxt;
-      plan_key_r    <= plan_key_nxt;
-      plan_rest_r   <= plan_rest_nxt;
-      busy_r        <= busy_nxt;
-      outstanding_r <= outstanding_nxt;
-      skip_r        <= skip_nxt;
-      groups_r      <= groups_nxt;
+      plan_valid_r   <= plan_valid_nxt;
+      plan_class_r   <= plan_class_nxt;
+      plan_hsel_r    <= plan_hsel_nxt;
+      plan_gsel_r    <= plan_gsel_nxt;
+      plan_summary_r <= plan_summary_nxt;
+      plan_key_r     <= plan_key_nxt;
+      plan_rest_r    <= plan_rest_nxt;
+      busy_r         <= busy_nxt;
+      outstanding_r  <= outstanding_nxt;
+      skip_r         <= skip_nxt;
+      groups_r       <= groups_nxt;
     end
   end
 
   assign o_request = plan_valid_r && !busy_r && (outstanding_r < OUT_W'(MAX_OUTSTANDING));
-  assign o_class   = plan_class_r;
-  assign o_planes  = plan_rest_r;
+  assign o_class   = ((plan_class_r == CLASS_W'(CLASS_GREAD)) && plan_summary_r)
+      ? CLASS_W'(CLASS_SREAD) : plan_class_r;
+  assign o_planes = plan_rest_r;
 
   // Tag the operation for its completions
   always_comb begin
     case (plan_class_r)
       CLASS_W'(CLASS_MREAD): o_tag = SB_W'(mr_head.mslot);
+      CLASS_W'(CLASS_GREAD): o_tag = plan_summary_r ? SB_W'(sr_head.mslot) : '0;
       CLASS_W'(CLASS_PROG):  o_tag = SB_W'(pr_head.gid);
       CLASS_W'(CLASS_ERASE): o_tag = er_head;
       default:               o_tag = '0;
@@ -445,6 +487,7 @@ module cfl_fsch_dieq
   hread_entry_t [UNITS_PER_PAGE-1:0] hr_unit;
   gread_entry_t gr_entry;
   logic [UNITS_PER_PAGE-1:0] mr_units;
+  logic [UNITS_PER_PAGE-1:0] sr_units;
 
   always_comb begin
     for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
@@ -468,6 +511,7 @@ module cfl_fsch_dieq
       mr_units[unit] = (unit >= int'(mr_head.ppa.unit))
           && (unit < int'(mr_head.ppa.unit) + MAP_PAGE_UNITS);
     end
+    sr_units = UNITS_PER_PAGE'(1) << sr_head.ppa.unit;
   end
 
   always_comb begin
@@ -492,15 +536,30 @@ module cfl_fsch_dieq
         o_beat.unit_mask = o_beat_units;
       end
       CLASS_W'(CLASS_GREAD): begin
-        o_beat.op    = FOP_READ;
-        o_beat.plane = cur_plane;
-        {o_beat.sb, o_beat.page} = plan_key_r;
-        o_beat_units = gr_entry.unit_mask;
-        o_beat_route[0] = gr_entry.rid;
-        for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
-          if (gr_entry.unit_mask[unit]) begin
-            o_beat.slot[unit].pool  = POOL_GC;
-            o_beat.slot[unit].index = SLOT_IDX_W'(gr_entry.gslot[unit]);
+        o_beat.op = FOP_READ;
+        if (plan_summary_r) begin
+          // A summary is one unit, read into the first unit of its metadata slot
+          o_beat.plane = sr_head.ppa.plane;
+          o_beat.sb    = sr_head.ppa.sb;
+          o_beat.page  = sr_head.ppa.page;
+          o_beat_units = sr_units;
+          for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
+            if (sr_units[unit]) begin
+              o_beat.slot[unit].pool  = POOL_META;
+              o_beat.slot[unit].index = SLOT_IDX_W'(sr_head.mslot) * SLOT_IDX_W'(UNITS_PER_PAGE);
+            end
+          end
+          beat_last = 1'b1;
+        end else begin
+          o_beat.plane = cur_plane;
+          {o_beat.sb, o_beat.page} = plan_key_r;
+          o_beat_units = gr_entry.unit_mask;
+          o_beat_route[0] = gr_entry.rid;
+          for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
+            if (gr_entry.unit_mask[unit]) begin
+              o_beat.slot[unit].pool  = POOL_GC;
+              o_beat.slot[unit].index = SLOT_IDX_W'(gr_entry.gslot[unit]);
+            end
           end
         end
         o_beat.unit_mask = o_beat_units;
@@ -545,8 +604,9 @@ module cfl_fsch_dieq
   // Retire the entries of the operation
   assign hr_remove = (i_take && beat_last && (plan_class_r == CLASS_W'(CLASS_HREAD)))
       ? plan_hsel_r : '0;
-  assign gr_remove = (i_take && beat_last && (plan_class_r == CLASS_W'(CLASS_GREAD)))
-      ? plan_gsel_r : '0;
+  assign gr_remove = (i_take && beat_last && (plan_class_r == CLASS_W'(CLASS_GREAD))
+      && !plan_summary_r) ? plan_gsel_r : '0;
+  assign sr_pop = i_take && (plan_class_r == CLASS_W'(CLASS_GREAD)) && plan_summary_r;
   assign mr_pop = i_take && (plan_class_r == CLASS_W'(CLASS_MREAD));
   assign pr_pop = i_take && (plan_class_r == CLASS_W'(CLASS_PROG));
   assign er_pop = i_take && beat_last && (plan_class_r == CLASS_W'(CLASS_ERASE));
@@ -592,6 +652,12 @@ module cfl_fsch_dieq
   a_grd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grd_push |-> 32'(i_grd.ppa.plane) < PLANES && i_grd.unit_mask != '0);
+  a_srd_plane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_srd_push |-> 32'(i_srd.ppa.plane) < PLANES);
+  a_summary_plan_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && plan_class_r == CLASS_W'(CLASS_GREAD) && plan_summary_r |-> !sr_empty);
   a_mrd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mrd_push |-> 32'(i_mrd.ppa.plane) < PLANES

@@ -47,6 +47,8 @@ module cfl_fsch_optab
     output mrd_done_t   o_mrd_done,
     output logic        o_grd_done_valid,
     output grd_done_t   o_grd_done,
+    output logic        o_srd_done_valid,
+    output srd_done_t   o_srd_done,
     output logic        o_prog_evt_valid,
     output prog_evt_t   o_prog_evt,
     output logic        o_erase_done_valid,
@@ -60,6 +62,7 @@ module cfl_fsch_optab
   localparam int CLASS_GREAD = 2;
   localparam int CLASS_PROG = 3;
   localparam int CLASS_ERASE = 4;
+  localparam int CLASS_SREAD = 5;
 
   // Die operations
   logic [DIE_OPS-1:0] op_valid_r;
@@ -144,7 +147,8 @@ module cfl_fsch_optab
 
   // Match the beat kind to the operation
   assign class_read = (entry_class == CLASS_W'(CLASS_HREAD))
-      || (entry_class == CLASS_W'(CLASS_MREAD)) || (entry_class == CLASS_W'(CLASS_GREAD));
+      || (entry_class == CLASS_W'(CLASS_MREAD)) || (entry_class == CLASS_W'(CLASS_GREAD))
+      || (entry_class == CLASS_W'(CLASS_SREAD));
   assign match_read = die_known && (comp_r.kind == FCK_READ) && class_read
       && ((entry_pending & plane_bit) != '0);
   assign match_taken = die_known && (comp_r.kind == FCK_TAKEN)
@@ -228,6 +232,7 @@ module cfl_fsch_optab
       o_hdone_mask       <= '0;
       o_mrd_done_valid   <= 1'b0;
       o_grd_done_valid   <= 1'b0;
+      o_srd_done_valid   <= 1'b0;
       o_prog_evt_valid   <= 1'b0;
       o_erase_done_valid <= 1'b0;
       o_free_die_valid   <= 1'b0;
@@ -243,6 +248,7 @@ module cfl_fsch_optab
       end
       o_mrd_done_valid   <= match_read && comp_r.last && (entry_class == CLASS_W'(CLASS_MREAD));
       o_grd_done_valid   <= match_read && (entry_class == CLASS_W'(CLASS_GREAD));
+      o_srd_done_valid   <= match_read && comp_r.last && (entry_class == CLASS_W'(CLASS_SREAD));
       o_prog_evt_valid   <= match_taken || (match_done && (entry_class == CLASS_W'(CLASS_PROG)));
       o_erase_done_valid <= match_done && (entry_class == CLASS_W'(CLASS_ERASE));
       o_free_die_valid   <= die_known && die_free;
@@ -263,6 +269,9 @@ module cfl_fsch_optab
 
       o_mrd_done.mslot  <= op_tag_r[die_index][META_SLOT_W-1:0];
       o_mrd_done.fail   <= op_fail_r[die_index] || (unit_fail != '0);
+
+      o_srd_done.mslot  <= op_tag_r[die_index][META_SLOT_W-1:0];
+      o_srd_done.fail   <= op_fail_r[die_index] || (unit_fail != '0);
 
       o_grd_done.rid    <= entry_route[0][GC_RID_W-1:0];
       o_grd_done.fail   <= unit_fail;

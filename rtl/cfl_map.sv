@@ -55,6 +55,11 @@ module cfl_map
     input  logic       [          127:0] i_min_tdata,
     input  logic                         i_min_tlast,
     input  logic       [META_SLOT_W-1:0] i_min_tid,
+    output logic                         o_gsum_valid,
+    input  logic                         i_gsum_ready,
+    output logic       [          127:0] o_gsum_data,
+    output logic                         o_gsum_last,
+    output logic       [META_SLOT_W-1:0] o_gsum_mslot,
     input  logic                         i_gcas_valid,
     output logic                         o_gcas_ready,
     input  cas_req_t                     i_gcas,
@@ -74,6 +79,9 @@ module cfl_map
     input  ppa_t                         i_gmchk_ppa,
     output logic                         o_gmchk_rsp_valid,
     output logic                         o_gmchk_rsp_live,
+    input  logic                         i_gforce_valid,
+    output logic                         o_gforce_ready,
+    input  logic       [      SEG_W-1:0] i_gforce_segment,
     input  logic                         i_eflip_valid,
     output logic                         o_eflip_ready,
     output logic                         o_old_epoch_empty,
@@ -167,6 +175,7 @@ module cfl_map
   logic        [      SEG_W-1:0]             wbt_alloc_seg;
   logic        [     SLOT_W-1:0]             wbt_alloc_slot;
   logic        [     MSHR_W-1:0]             wbt_alloc_mshr;
+  logic                                      wbt_alloc_copy;
   logic        [WBT_ENTRIES-1:0]             wbt_waited;
   logic                                      wbt_full_wait;
   logic                                      wbt_release_valid;
@@ -176,6 +185,15 @@ module cfl_map
   ppa_t        [WBT_ENTRIES-1:0]             wbt_done_ppa;
   logic                                      evict_done_valid;
   logic        [     MSHR_W-1:0]             evict_done_mshr;
+
+  // Forced writebacks
+  logic                                      force_done;
+  logic                                      force_busy;
+  logic                                      force_pad;
+  logic        [        WBT_W:0]             copy_count;
+  logic                                      clean_valid;
+  logic        [     SLOT_W-1:0]             clean_slot;
+  logic        [CACHE_SLOTS-1:0]             pin;
 
   // Directory
   logic                                      dir_valid;
@@ -214,6 +232,7 @@ module cfl_map
   logic        [     BANK_W-1:0]             d_data;
   logic        [     SLOT_W-1:0]             c_slot;
   logic        [     BANK_W-1:0]             c_rdata;
+  logic                                      st_want;
   logic                                      st_read;
   logic        [     SLOT_W-1:0]             st_slot;
   logic        [     WORD_W-1:0]             st_word;
@@ -228,30 +247,38 @@ module cfl_map
   logic                                      queue_room;
   logic                                      urgent;
 
-  cfl_map_intake u_intake (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_enable    (sweep_done),
-      .i_ureq_valid(i_ureq_valid),
-      .o_ureq_ready(o_ureq_ready),
-      .i_ureq      (i_ureq),
-      .i_acas_valid(i_acas_valid),
-      .o_acas_ready(o_acas_ready),
-      .i_acas      (i_acas),
-      .i_gcas_valid(i_gcas_valid),
-      .o_gcas_ready(o_gcas_ready),
-      .i_gcas      (i_gcas),
-      .i_gchk_valid(i_gchk_valid),
-      .o_gchk_ready(o_gchk_ready),
-      .i_gchk_lba  (i_gchk_lba),
-      .i_gchk_ppa  (i_gchk_ppa),
-      .i_gchk_id   (i_gchk_id),
-      .i_xrd_valid (i_xrd_valid),
-      .o_xrd_ready (o_xrd_ready),
-      .i_xrd_lba   (i_xrd_lba),
-      .o_a_valid   (a_valid),
-      .o_a_req     (a_req),
-      .i_a_take    (a_take)
+  cfl_map_intake #(
+      .SEG_ENTRIES(SEG_ENTRIES)
+  ) u_intake (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (sweep_done),
+      .i_ureq_valid    (i_ureq_valid),
+      .o_ureq_ready    (o_ureq_ready),
+      .i_ureq          (i_ureq),
+      .i_acas_valid    (i_acas_valid),
+      .o_acas_ready    (o_acas_ready),
+      .i_acas          (i_acas),
+      .i_gcas_valid    (i_gcas_valid),
+      .o_gcas_ready    (o_gcas_ready),
+      .i_gcas          (i_gcas),
+      .i_gchk_valid    (i_gchk_valid),
+      .o_gchk_ready    (o_gchk_ready),
+      .i_gchk_lba      (i_gchk_lba),
+      .i_gchk_ppa      (i_gchk_ppa),
+      .i_gchk_id       (i_gchk_id),
+      .i_xrd_valid     (i_xrd_valid),
+      .o_xrd_ready     (o_xrd_ready),
+      .i_xrd_lba       (i_xrd_lba),
+      .i_gforce_valid  (i_gforce_valid),
+      .o_gforce_ready  (o_gforce_ready),
+      .i_gforce_segment(i_gforce_segment),
+      .i_force_done    (force_done),
+      .i_copy_count    (copy_count),
+      .o_force_busy    (force_busy),
+      .o_a_valid       (a_valid),
+      .o_a_req         (a_req),
+      .i_a_take        (a_take)
   );
 
   cfl_map_mshr #(
@@ -302,6 +329,10 @@ module cfl_map
       .o_wbt_alloc_seg    (wbt_alloc_seg),
       .o_wbt_alloc_slot   (wbt_alloc_slot),
       .o_wbt_alloc_mshr   (wbt_alloc_mshr),
+      .o_wbt_alloc_copy   (wbt_alloc_copy),
+      .o_clean_valid      (clean_valid),
+      .o_clean_slot       (clean_slot),
+      .o_force_done       (force_done),
       .i_wbt_release_valid(wbt_release_valid),
       .i_wbt_release_index(wbt_release_index),
       .i_evict_done_valid (evict_done_valid),
@@ -364,6 +395,9 @@ module cfl_map
       .i_release_dirty  (release_dirty),
       .i_dirty_valid    (d_write),
       .i_dirty_slot     (d_slot),
+      .i_clean_valid    (clean_valid),
+      .i_clean_slot     (clean_slot),
+      .i_pin            (pin),
       .o_victim_valid   (victim_valid),
       .o_victim_slot    (victim_slot),
       .o_victim_occupied(victim_occupied),
@@ -384,6 +418,13 @@ module cfl_map
       .i_alloc_seg        (wbt_alloc_seg),
       .i_alloc_slot       (wbt_alloc_slot),
       .i_alloc_mshr       (wbt_alloc_mshr),
+      .i_alloc_copy       (wbt_alloc_copy),
+      .o_pin              (pin),
+      .o_copy_count       (copy_count),
+      .i_force_pad        (force_pad),
+      .i_d_write          (d_write),
+      .i_d_slot           (d_slot),
+      .o_st_want          (st_want),
       .o_st_read          (st_read),
       .o_st_slot          (st_slot),
       .o_st_word          (st_word),
@@ -452,6 +493,11 @@ module cfl_map
       .i_min_tdata     (i_min_tdata),
       .i_min_tlast     (i_min_tlast),
       .i_min_tid       (i_min_tid),
+      .o_gsum_valid    (o_gsum_valid),
+      .i_gsum_ready    (i_gsum_ready),
+      .o_gsum_data     (o_gsum_data),
+      .o_gsum_last     (o_gsum_last),
+      .o_gsum_mslot    (o_gsum_mslot),
       .i_arm_valid     (arm_valid),
       .i_arm_mshr      (arm_mshr),
       .i_clear_valid   (clear_valid),
@@ -512,6 +558,8 @@ module cfl_map
       .o_b_read        (b_read),
       .o_b_slot        (b_read_slot),
       .o_b_word        (b_read_word),
+      .i_st_want       (st_want),
+      .i_st_slot       (st_slot),
       .o_d_write       (d_write),
       .o_d_slot        (d_slot),
       .o_d_word        (d_word),
@@ -580,6 +628,10 @@ module cfl_map
 
   assign o_sweep_done = sweep_done;
 
+  // Pad forced copies once the collector has no force waiting, or when the
+  // limit of copies in flight holds the next one back
+  assign force_pad = !(i_gforce_valid || force_busy) || (copy_count >= (WBT_W + 1)'(FORCED_COPIES));
+
 `ifndef SYNTHESIS
   // Requests on one segment reach stage B in the order they entered stage A
   localparam int SEG_IDX_W = $clog2(SEG_ENTRIES);
@@ -601,7 +653,8 @@ module cfl_map
   assign b_seg = 32'(b_req.lba >> SEG_IDX_W);
 
   always @(posedge i_clk) begin
-    if (o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready) begin
+    if (o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
+        o_gforce_ready) begin
       a_seq_r  <= seq_next;
       seq_next <= seq_next + 1;
     end
@@ -619,6 +672,19 @@ module cfl_map
     $error(
         "cfl_map: request %0d on segment %0d overtook request %0d", b_seq, b_seg, last_seq[b_seg]
     );
+
+  // Forced segments exist and hold until taken
+  a_gforce_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_gforce_valid |-> 32'(i_gforce_segment) < SEGMENTS)
+  else $error("cfl_map: forced writeback of segment %0d past the directory", i_gforce_segment);
+
+  a_gforce_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_gforce_valid && !o_gforce_ready |=> i_gforce_valid && $stable(
+      i_gforce_segment
+  ))
+  else $error("cfl_map: forced writeback withdrawn before it was taken");
 
   // Requests stay inside the map
   a_lba_range :
@@ -647,7 +713,7 @@ module cfl_map
   a_ready_after_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !sweep_done |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready ||
-      o_gmchk_ready || o_xrd_ready || o_eflip_ready || o_min_tready))
+      o_gmchk_ready || o_xrd_ready || o_eflip_ready || o_min_tready || o_gforce_ready))
   else $error("cfl_map: ready raised during the sweep");
 
   // A victim never has a request in stages B to D

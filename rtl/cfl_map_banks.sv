@@ -41,8 +41,9 @@ module cfl_map_banks
   logic [SLOTS-1:0][BANK_W-1:0] bank_wdata;
   logic [SLOTS-1:0][BANK_W-1:0] bank_rdata;
 
-  // Fills, clears and writeback reads use a bank the pipeline has left.
-  // Within the pipeline, stage D's write goes ahead of stage B's read.
+  // Fills, clears and eviction reads use a bank the pipeline has left. A
+  // forced copy reads a bank between the pipeline's accesses. Within the
+  // pipeline, stage D's write goes ahead of stage B's read.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic              clear;

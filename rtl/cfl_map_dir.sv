@@ -124,7 +124,8 @@ module cfl_map_dir
     ram_addr  = '0;
     ram_wdata = '0;
     if (!sweep_done_r) begin
-      ram_en   = 1'b1;
+      // Hold the sweep in reset, where its address is not yet known
+      ram_en   = i_rst_n;
       ram_we   = 1'b1;
       ram_addr = sweep_addr_r;
     end else if (update_state_r == UPDATE_WRITE) begin

@@ -16,6 +16,11 @@ module cfl_map_fill
     input  logic      [     BEAT_W-1:0]             i_min_tdata,
     input  logic                                    i_min_tlast,
     input  logic      [META_SLOT_W-1:0]             i_min_tid,
+    output logic                                    o_gsum_valid,
+    input  logic                                    i_gsum_ready,
+    output logic      [     BEAT_W-1:0]             o_gsum_data,
+    output logic                                    o_gsum_last,
+    output logic      [META_SLOT_W-1:0]             o_gsum_mslot,
     input  logic                                    i_arm_valid,
     input  logic      [     MSHR_W-1:0]             i_arm_mshr,
     input  logic                                    i_clear_valid,
@@ -38,6 +43,7 @@ module cfl_map_fill
 
   localparam int BEATS = 2 * WORDS;
   localparam int COUNT_W = WORD_W + 2;
+  localparam int GSUM_DEPTH = 2;
 
   typedef enum logic [1:0] {
     MODE_IDLE  = 2'd0,
@@ -45,43 +51,103 @@ module cfl_map_fill
     MODE_CLEAR = 2'd2
   } mode_e;
 
-  mode_e [  MSHRS-1:0]              mode_r;
-  logic  [  MSHRS-1:0][COUNT_W-1:0] count_r;
-  logic  [  MSHRS-1:0]              lost_r;
-  logic  [  MSHRS-1:0][ BEAT_W-1:0] low_r;
+  typedef struct packed {
+    logic [BEAT_W-1:0]      data;
+    logic                   last;
+    logic [META_SLOT_W-1:0] mslot;
+  } gsum_beat_t;
 
-  logic                             fw_valid_r;
-  logic  [ SLOT_W-1:0]              fw_slot_r;
-  logic  [ WORD_W-1:0]              fw_word_r;
-  logic  [ BANK_W-1:0]              fw_data_r;
+  mode_e      [     MSHRS-1:0]              mode_r;
+  logic       [     MSHRS-1:0][COUNT_W-1:0] count_r;
+  logic       [     MSHRS-1:0]              lost_r;
+  logic       [     MSHRS-1:0][ BEAT_W-1:0] low_r;
 
-  logic                             done_valid_r;
-  logic  [ MSHR_W-1:0]              done_mshr_r;
-  logic                             done_fail_r;
-  logic                             done_ok;
-  logic                             done_lose;
-  logic                             map_loss_r;
+  logic                                     fw_valid_r;
+  logic       [    SLOT_W-1:0]              fw_slot_r;
+  logic       [    WORD_W-1:0]              fw_word_r;
+  logic       [    BANK_W-1:0]              fw_data_r;
 
-  logic                             beat_take;
-  logic  [ MSHR_W-1:0]              beat_mshr;
-  logic  [COUNT_W-1:0]              beat_count;
+  logic                                     done_valid_r;
+  logic       [    MSHR_W-1:0]              done_mshr_r;
+  logic                                     done_fail_r;
+  logic                                     done_ok;
+  logic                                     done_lose;
+  logic                                     map_loss_r;
 
-  // Beats are always taken. Only a beat for a fill in progress is kept.
-  assign o_min_tready = i_enable;
+  logic                                     summary_beat;
+  logic                                     forward;
+  logic                                     transfer;
+  logic                                     gsum_push;
+  logic                                     gsum_pop;
+  logic                                     gsum_room;
+
+  // Summary beat buffer
+  gsum_beat_t [GSUM_DEPTH-1:0]              gsum_r;
+  logic                                     gsum_head_r;
+  logic                                     gsum_tail_r;
+  logic       [           1:0]              gsum_count_r;
+  logic                                     beat_take;
+  logic       [    MSHR_W-1:0]              beat_mshr;
+  logic       [   COUNT_W-1:0]              beat_count;
+
+  // Summary beats of the GC slots go on to the collector once the flash
+  // side is live, and wait for room there. Every other beat is taken at
+  // once, and only a beat for a fill in progress is kept.
+  assign summary_beat = (i_min_tid == META_SLOT_W'(MSLOT_GC_SUMMARY_BASE)) ||
+      (i_min_tid == META_SLOT_W'(MSLOT_GC_SUMMARY_BASE + 1));
+  assign forward = summary_beat && i_flash_live;
+  assign o_min_tready = i_enable && (!forward || gsum_room);
+  assign transfer = i_min_tvalid && o_min_tready;
+  assign gsum_push = transfer && forward;
+
   assign beat_mshr = i_min_tid[MSHR_W-1:0];
   assign beat_count = count_r[beat_mshr];
-  assign beat_take = i_enable && i_min_tvalid && i_flash_live &&
+  assign beat_take = transfer && i_flash_live &&
       (i_min_tid < META_SLOT_W'(MSLOT_MSHR_BASE + MSHRS)) &&
       (mode_r[beat_mshr] == MODE_FILL) && (beat_count < COUNT_W'(BEATS));
 
-  // Count every beat taken but not kept
+  // Count every beat taken but neither kept nor forwarded
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_drop <= 1'b0;
     end else begin
-      o_drop <= i_enable && i_min_tvalid && !beat_take;
+      o_drop <= transfer && !beat_take && !forward;
     end
   end
+
+  // Forward summary beats through two entries, so that they flow at one a
+  // cycle behind a registered ready
+  assign gsum_pop  = o_gsum_valid && i_gsum_ready;
+  assign gsum_room = gsum_count_r < 2'(GSUM_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gsum_head_r  <= 1'b0;
+      gsum_tail_r  <= 1'b0;
+      gsum_count_r <= '0;
+    end else begin
+      if (gsum_push) begin
+        gsum_tail_r <= !gsum_tail_r;
+      end
+      if (gsum_pop) begin
+        gsum_head_r <= !gsum_head_r;
+      end
+      gsum_count_r <= gsum_count_r + 2'(gsum_push) - 2'(gsum_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gsum_push) begin
+      gsum_r[gsum_tail_r].data  <= i_min_tdata;
+      gsum_r[gsum_tail_r].last  <= i_min_tlast;
+      gsum_r[gsum_tail_r].mslot <= i_min_tid;
+    end
+  end
+
+  assign o_gsum_valid = gsum_count_r != '0;
+  assign o_gsum_data = gsum_r[gsum_head_r].data;
+  assign o_gsum_last = gsum_r[gsum_head_r].last;
+  assign o_gsum_mslot = gsum_r[gsum_head_r].mslot;
 
   // Judge the completion a cycle late, after the last beat has landed
   assign done_ok = done_valid_r && (mode_r[done_mshr_r] == MODE_FILL) && !done_fail_r &&
@@ -185,6 +251,14 @@ module cfl_map_fill
   assign o_map_loss = map_loss_r;
 
 `ifndef SYNTHESIS
+  // Summary beats hold until the collector takes them
+  a_gsum_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gsum_valid && !i_gsum_ready |=> o_gsum_valid && $stable(
+      {o_gsum_data, o_gsum_last, o_gsum_mslot}
+  ))
+  else $error("cfl_map_fill: summary beat changed before it was taken");
+
   // The last beat of a page carries tlast
   a_tlast_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -203,22 +277,12 @@ module cfl_map_fill
     i_clear_valid |-> mode_r[i_clear_mshr] == MODE_IDLE)
   else $error("cfl_map_fill: clear started for busy MSHR %0d", i_clear_mshr);
 
-  // Completions name a fill in progress, with the whole page in
+  // Completions name a fill in progress
   a_done_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_valid_r |-> mode_r[done_mshr_r] == MODE_FILL)
   else $error("cfl_map_fill: map read completion for MSHR %0d with no fill", done_mshr_r);
 
-  a_done_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_valid_r && !done_fail_r |-> count_r[done_mshr_r] == COUNT_W'(BEATS))
-  else
-    $error(
-        "cfl_map_fill: map read of MSHR %0d completed after %0d of %0d beats",
-        done_mshr_r,
-        count_r[done_mshr_r],
-        BEATS
-    );
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 module cfl_map_intake
   import cfl_pkg::*;
   import cfl_map_pkg::*;
-(
+#(
+    parameter int SEG_ENTRIES = 4096
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_enable,
@@ -23,17 +25,25 @@ module cfl_map_intake
     input  logic                     i_xrd_valid,
     output logic                     o_xrd_ready,
     input  logic     [    LBA_W-1:0] i_xrd_lba,
+    input  logic                     i_gforce_valid,
+    output logic                     o_gforce_ready,
+    input  logic     [    SEG_W-1:0] i_gforce_segment,
+    input  logic                     i_force_done,
+    input  logic     [      WBT_W:0] i_copy_count,
+    output logic                     o_force_busy,
     output logic                     o_a_valid,
     output mapreq_t                  o_a_req,
     input  logic                     i_a_take
 );
 
-  localparam int SOURCES = 5;
+  localparam int SEG_IDX_W = $clog2(SEG_ENTRIES);
+  localparam int SOURCES = 6;
   localparam int SRC_UREQ = 0;
   localparam int SRC_ACAS = 1;
   localparam int SRC_GCAS = 2;
   localparam int SRC_GCHK = 3;
   localparam int SRC_XRD = 4;
+  localparam int SRC_GFORCE = 5;
 
   logic    [SOURCES-1:0] request;
   logic    [SOURCES-1:0] grant;
@@ -41,10 +51,20 @@ module cfl_map_intake
   logic                  load;
   logic                  a_valid_r;
   mapreq_t               a_req_r;
-  mapreq_t               source_req  [SOURCES];
+  mapreq_t               source_req    [SOURCES];
   mapreq_t               granted_req;
+  logic    [    WBT_W:0] force_count_r;
+  logic                  force_request;
 
-  assign request = {i_xrd_valid, i_gchk_valid, i_gcas_valid, i_acas_valid, i_ureq_valid};
+  // Forces not yet settled by stage A or their MSHR each count as a copy, so
+  // that the copies in flight never pass their limit
+  assign force_request = i_gforce_valid &&
+      ((force_count_r + i_copy_count) < (WBT_W + 1)'(FORCED_COPIES));
+  assign o_force_busy = force_count_r != '0;
+
+  assign request = {
+    force_request, i_xrd_valid, i_gchk_valid, i_gcas_valid, i_acas_valid, i_ureq_valid
+  };
 
   // Translate each source into a pipeline request
   always_comb begin
@@ -84,6 +104,9 @@ module cfl_map_intake
 
     source_req[SRC_XRD].op = MOP_XRD;
     source_req[SRC_XRD].lba = i_xrd_lba;
+
+    source_req[SRC_GFORCE].op = MOP_FORCE;
+    source_req[SRC_GFORCE].lba = LBA_W'(i_gforce_segment) << SEG_IDX_W;
   end
 
   // Round robin, starting after the last grant
@@ -116,6 +139,7 @@ module cfl_map_intake
   assign o_gcas_ready = load && grant[SRC_GCAS];
   assign o_gchk_ready = load && grant[SRC_GCHK];
   assign o_xrd_ready = load && grant[SRC_XRD];
+  assign o_gforce_ready = load && grant[SRC_GFORCE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -134,6 +158,14 @@ module cfl_map_intake
   always_ff @(posedge i_clk) begin
     if (load) begin
       a_req_r <= granted_req;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      force_count_r <= '0;
+    end else begin
+      force_count_r <= force_count_r + (WBT_W + 1)'(o_gforce_ready) - (WBT_W + 1)'(i_force_done);
     end
   end
 
@@ -160,8 +192,14 @@ module cfl_map_intake
   // Nothing accepted before the sweep ends
   a_ready_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_enable |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready))
+    !i_enable |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
+      o_gforce_ready))
   else $error("cfl_map_intake: ready during the sweep");
+
+  // A forced writeback is settled once, after it was taken
+  a_force_done_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force_done |-> force_count_r != '0)
+  else $error("cfl_map_intake: forced writeback settled with none taken");
 `endif
 
 endmodule

@@ -50,6 +50,10 @@ module cfl_map_mshr
     output logic       [      SEG_W-1:0]             o_wbt_alloc_seg,
     output logic       [     SLOT_W-1:0]             o_wbt_alloc_slot,
     output logic       [     MSHR_W-1:0]             o_wbt_alloc_mshr,
+    output logic                                     o_wbt_alloc_copy,
+    output logic                                     o_clean_valid,
+    output logic       [     SLOT_W-1:0]             o_clean_slot,
+    output logic                                     o_force_done,
     input  logic                                     i_wbt_release_valid,
     input  logic       [      WBT_W-1:0]             i_wbt_release_index,
     input  logic                                     i_evict_done_valid,
@@ -110,6 +114,14 @@ module cfl_map_mshr
   logic                                 miss_ok;
   logic                                 allocate;
   logic                                 replay_go;
+  logic                                 replay_force;
+  logic                                 replay_drop;
+  logic        [ SEG_W-1:0]             a_seg;
+  logic                                 forced;
+  logic                                 force_drop;
+  logic                                 force_copy;
+  logic                                 copy_now;
+  logic                                 copy_replay;
   logic                                 mrd_load;
   logic                                 mrd_fire;
   logic                                 wbt_released;
@@ -150,37 +162,64 @@ module cfl_map_mshr
   assign mrd_pick = encode(mrd_vector);
 
   // Decide the external request in stage A. A replay in progress owns the
-  // stage, so no waiter list changes while it is read.
-  assign o_a_seg = SEG_W'(i_a_req.lba >> SEG_IDX_W);
+  // stage, so no waiter list changes while it is read, and the writeback
+  // table is searched for the replayed segment instead.
+  assign a_seg = SEG_W'(i_a_req.lba >> SEG_IDX_W);
+  assign o_a_seg = i_replay_busy ? seg_r[i_replay_mshr] : a_seg;
   assign external = i_a_valid && !i_replay_busy;
   assign merge = |match;
   assign hit = i_hit && !merge;
   assign evict = i_victim_occupied && i_victim_dirty;
   assign miss_ok = (|idle) && i_can_push && i_victim_valid && (!evict || i_wbt_free_valid);
-  assign allocate = external && !merge && !hit && miss_ok;
-  assign replay_go = i_replay_busy && i_replay_valid && i_b_ready;
 
-  assign o_a_take = external && (merge ? i_can_push : hit ? i_b_ready : miss_ok);
-  assign o_push_valid = external && (merge ? i_can_push : allocate);
+  // A writeback of the segment in flight already moves its directory entry,
+  // so a force is dropped then, even if a miss waits on that writeback.
+  // Otherwise it merges into an MSHR of its segment, copies a resident slot
+  // or loads the segment as a miss.
+  assign forced = i_a_req.op == MOP_FORCE;
+  assign force_drop = forced && i_wbt_hit;
+  assign force_copy = forced && hit && !i_wbt_hit;
+  assign allocate = external && !merge && !hit && miss_ok && !force_drop;
+
+  // Replayed forces copy the slot and leave without entering stage B. A
+  // second force merged into the same MSHR finds the first one's copy and
+  // is dropped.
+  assign replay_force = i_replay_req.op == MOP_FORCE;
+  assign replay_go = i_replay_busy && i_replay_valid &&
+      (replay_force ? (i_wbt_free_valid || i_wbt_hit) : i_b_ready);
+  assign replay_drop = replay_go && replay_force && i_wbt_hit;
+
+  assign o_a_take = external && (force_drop ? 1'b1 : merge ? i_can_push :
+      force_copy ? i_wbt_free_valid : hit ? i_b_ready : miss_ok);
+  assign o_push_valid = external && !force_drop && (merge ? i_can_push : allocate);
   assign o_push_mshr = merge ? match_mshr : alloc_mshr;
   assign o_push_new = !merge;
 
   // Hits and replays go on to stage B
-  assign o_b_load = replay_go || (external && hit && i_b_ready);
+  assign o_b_load = (replay_go && !replay_force) || (external && hit && !forced && i_b_ready);
   assign o_b_req = i_replay_busy ? i_replay_req : i_a_req;
   assign o_b_slot = i_replay_busy ? slot_r[i_replay_mshr] : i_hit_slot;
   assign o_replay_pop = replay_go;
   assign o_touch_valid = o_b_load;
   assign o_touch_slot = o_b_slot;
 
-  // Claim the victim, and log a dirty one for writeback
+  // Copy the slot of a forced writeback as it stands. The slot turns clean
+  // now, and any later write marks it dirty again.
+  assign copy_now = external && force_copy && i_wbt_free_valid;
+  assign copy_replay = replay_go && replay_force && !i_wbt_hit;
+  assign o_clean_valid = copy_now || copy_replay;
+  assign o_clean_slot = copy_replay ? slot_r[i_replay_mshr] : i_hit_slot;
+  assign o_force_done = copy_now || copy_replay || replay_drop || (external && force_drop);
+
+  // Claim the victim, and log a dirty one or a forced copy for writeback
   assign o_claim_valid = allocate;
   assign o_claim_slot = i_victim_slot;
-  assign o_claim_seg = o_a_seg;
-  assign o_wbt_alloc_valid = allocate && evict;
-  assign o_wbt_alloc_seg = i_victim_seg;
-  assign o_wbt_alloc_slot = i_victim_slot;
+  assign o_claim_seg = a_seg;
+  assign o_wbt_alloc_valid = (allocate && evict) || o_clean_valid;
+  assign o_wbt_alloc_seg = o_clean_valid ? o_a_seg : i_victim_seg;
+  assign o_wbt_alloc_slot = o_clean_valid ? o_clean_slot : i_victim_slot;
   assign o_wbt_alloc_mshr = alloc_mshr;
+  assign o_wbt_alloc_copy = o_clean_valid;
 
   // Free the MSHR as its last waiter leaves
   assign o_release_valid = replay_go && i_replay_last;
@@ -295,7 +334,7 @@ module cfl_map_mshr
   always_ff @(posedge i_clk) begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
       if (allocate && (alloc_mshr == MSHR_W'(mshr))) begin
-        seg_r[mshr]       <= o_a_seg;
+        seg_r[mshr]       <= a_seg;
         slot_r[mshr]      <= i_victim_slot;
         wbt_index_r[mshr] <= i_wbt_hit_index;
       end
@@ -332,8 +371,9 @@ module cfl_map_mshr
     end
   end
 
-  assign o_wbt_full_wait = external && !merge && !hit && (|idle) && i_can_push && i_victim_valid &&
-      evict && !i_wbt_free_valid;
+  assign o_wbt_full_wait = !i_wbt_free_valid && ((external && !merge && !hit && !force_drop &&
+      (|idle) && i_can_push && i_victim_valid && evict) || (external && force_copy) ||
+      (i_replay_busy && i_replay_valid && replay_force && !i_wbt_hit));
 
 `ifndef SYNTHESIS
   // Never two MSHRs for one segment
@@ -361,6 +401,11 @@ module cfl_map_mshr
   a_resident_or_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_a_valid && merge && i_hit))
   else $error("cfl_map_mshr: segment %0d resident with an MSHR open", o_a_seg);
+
+  // A forced copy never meets a miss allocation in the same cycle
+  a_copy_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clean_valid |-> !allocate)
+  else $error("cfl_map_mshr: forced copy and miss allocation together");
 
   // A replayed waiter belongs to the MSHR being replayed
   a_replay_state :

@@ -16,6 +16,8 @@ module cfl_map_pipe
     output logic                        o_b_read,
     output logic        [   SLOT_W-1:0] o_b_slot,
     output logic        [   WORD_W-1:0] o_b_word,
+    input  logic                        i_st_want,
+    input  logic        [   SLOT_W-1:0] i_st_slot,
     output logic                        o_d_write,
     output logic        [   SLOT_W-1:0] o_d_slot,
     output logic        [   WORD_W-1:0] o_d_word,
@@ -119,14 +121,15 @@ module cfl_map_pipe
   l2p_t                      xrd_entry_r;
 
   // Stage B reads its word every cycle it holds, unless stage D writes the
-  // same bank, so stage C always finds its word on the bank output.
-  assign b_stall   = d_valid_r && (d_slot_r == b_slot_r);
-  assign c_accept  = !c_valid_r || c_leave;
+  // same bank or a forced copy reads it, so stage C always finds its word on
+  // the bank output.
+  assign b_stall = (d_valid_r && (d_slot_r == b_slot_r)) || (i_st_want && (i_st_slot == b_slot_r));
+  assign c_accept = !c_valid_r || c_leave;
   assign b_advance = b_valid_r && !b_stall && c_accept;
   assign o_b_ready = !b_valid_r || b_advance;
-  assign o_b_read  = b_valid_r && !b_stall;
-  assign o_b_slot  = b_slot_r;
-  assign o_b_word  = b_req_r.lba[SEG_IDX_W-1:LANE_W];
+  assign o_b_read = b_valid_r && !b_stall;
+  assign o_b_slot = b_slot_r;
+  assign o_b_word = b_req_r.lba[SEG_IDX_W-1:LANE_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -9,6 +9,9 @@ package cfl_map_pkg;
   localparam int WAITER_W = $clog2(WAITERS);
   localparam int WAITER_COUNT_W = WAITER_W + 1;
 
+  // Forced copies of resident segments that may be in flight at once
+  localparam int FORCED_COPIES = 4;
+
   // Cache bank word of eight entries
   localparam int LANES = 8;
   localparam int LANE_W = 3;
@@ -31,11 +34,14 @@ package cfl_map_pkg;
     MOP_ACAS   = 3'd3,
     MOP_GCAS   = 3'd4,
     MOP_GCHK   = 3'd5,
-    MOP_XRD    = 3'd6
+    MOP_XRD    = 3'd6,
+    MOP_FORCE  = 3'd7
   } mop_e;
 
   // One request through the map pipeline. A WRITE carries BUFFERED(index)
   // as its new entry, and a GC check carries MAPPED(ppa) as its expected one.
+  // A forced writeback carries the first LBA of its segment and never
+  // enters stage B.
   typedef struct packed {
     mop_e                      op;
     logic [cfl_pkg::LBA_W-1:0] lba;

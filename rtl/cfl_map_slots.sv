@@ -2,7 +2,9 @@
 module cfl_map_slots
   import cfl_pkg::*;
   import cfl_map_pkg::*;
-(
+#(
+    localparam int SLOTS = CACHE_SLOTS
+) (
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic [ SEG_W-1:0] i_seg,
@@ -18,6 +20,9 @@ module cfl_map_slots
     input  logic              i_release_dirty,
     input  logic              i_dirty_valid,
     input  logic [SLOT_W-1:0] i_dirty_slot,
+    input  logic              i_clean_valid,
+    input  logic [SLOT_W-1:0] i_clean_slot,
+    input  logic [ SLOTS-1:0] i_pin,
     output logic              o_victim_valid,
     output logic [SLOT_W-1:0] o_victim_slot,
     output logic              o_victim_occupied,
@@ -25,7 +30,6 @@ module cfl_map_slots
     output logic [ SEG_W-1:0] o_victim_seg
 );
 
-  localparam int SLOTS = CACHE_SLOTS;
   localparam int PAIRS = SLOTS * (SLOTS - 1) >> 1;
 
   logic [SLOTS-1:0]            valid_r;
@@ -82,10 +86,11 @@ module cfl_map_slots
   assign o_hit = |hit_vector;
   assign o_hit_slot = encode(hit_vector);
 
-  // Pick the lowest free slot, else the least recently used resident one
+  // Pick the lowest free slot, else the least recently used resident one.
+  // A slot whose forced copy is in flight is never the victim.
   always_comb begin
-    free_vector = ~valid_r & ~owned_r;
-    eligible = valid_r & ~owned_r;
+    free_vector = ~valid_r & ~owned_r & ~i_pin;
+    eligible = valid_r & ~owned_r & ~i_pin;
     for (int slot = 0; slot < SLOTS; slot++) begin
       oldest[slot] = eligible[slot];
       for (int other = 0; other < SLOTS; other++) begin
@@ -148,6 +153,11 @@ module cfl_map_slots
       if (i_dirty_valid) begin
         dirty_r[i_dirty_slot] <= 1'b1;
       end
+
+      // A write in the cycle of a copy reaches the bank before the copy reads it
+      if (i_clean_valid) begin
+        dirty_r[i_clean_slot] <= 1'b0;
+      end
     end
   end
 
@@ -184,12 +194,29 @@ module cfl_map_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_vector))
   else $error("cfl_map_slots: several LRU victims");
 
-  // Eight MSHRs leave at least eight slots to choose from
+  // Eight MSHRs and the forced copies leave slots to choose from
   a_victim_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      owned_r
-  ) <= MSHRS |-> o_victim_valid)
+      owned_r | i_pin
+  ) < SLOTS |-> o_victim_valid)
   else $error("cfl_map_slots: no victim with %0d slots owned", $countones(owned_r));
+
+  a_pin_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      owned_r | i_pin
+  ) <= MSHRS + FORCED_COPIES)
+  else $error("cfl_map_slots: %0d slots owned or pinned", $countones(owned_r | i_pin));
+
+  // Pinned slots hold a segment, and a copy never meets a claim of its slot
+  a_pin_resident :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pin & ~(valid_r | owned_r)) == '0)
+  else $error("cfl_map_slots: empty slot pinned");
+
+  a_clean_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clean_valid |-> (valid_r[i_clean_slot] || owned_r[i_clean_slot]) &&
+      !(i_claim_valid && i_claim_slot == i_clean_slot))
+  else $error("cfl_map_slots: copy of empty or claimed slot %0d", i_clean_slot);
 
   // Only resident slots are touched
   a_touch_resident :

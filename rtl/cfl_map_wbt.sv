@@ -17,6 +17,13 @@ module cfl_map_wbt
     input  logic       [      SEG_W-1:0]            i_alloc_seg,
     input  logic       [     SLOT_W-1:0]            i_alloc_slot,
     input  logic       [     MSHR_W-1:0]            i_alloc_mshr,
+    input  logic                                    i_alloc_copy,
+    output logic       [CACHE_SLOTS-1:0]            o_pin,
+    output logic       [        WBT_W:0]            o_copy_count,
+    input  logic                                    i_force_pad,
+    input  logic                                    i_d_write,
+    input  logic       [     SLOT_W-1:0]            i_d_slot,
+    output logic                                    o_st_want,
     output logic                                    o_st_read,
     output logic       [     SLOT_W-1:0]            o_st_slot,
     output logic       [     WORD_W-1:0]            o_st_word,
@@ -52,10 +59,10 @@ module cfl_map_wbt
   logic       [   ENTRIES-1:0][ SEG_W-1:0] seg_r;
   logic       [   ENTRIES-1:0][SLOT_W-1:0] slot_r;
   logic       [   ENTRIES-1:0][MSHR_W-1:0] mshr_r;
+  logic       [   ENTRIES-1:0]             copy_r;
   logic       [   ENTRIES-1:0]             placed_r;
   logic       [   ENTRIES-1:0]             padded_r;
   ppa_t       [   ENTRIES-1:0]             ppa_r;
-  ppa_t       [   ENTRIES-1:0]             done_ppa_r;
 
   // Entries waiting to be streamed, in allocation order
   logic       [   ENTRIES-1:0][ WBT_W-1:0] queue_r;
@@ -88,6 +95,8 @@ module cfl_map_wbt
   logic                                    stream_end;
   logic                                    place_valid;
   logic       [     WBT_W-1:0]             place_index;
+  logic       [   ENTRIES-1:0]             copy_live;
+  logic       [       WBT_W:0]             copy_count;
 
   // Pad requests
   logic       [   ENTRIES-1:0]             pad_need;
@@ -128,7 +137,26 @@ module cfl_map_wbt
   assign place_valid = i_wbk_place_valid && (|place_vector);
   assign place_index = encode(place_vector);
   assign o_done_seg = seg_r;
-  assign o_done_ppa = done_ppa_r;
+
+  // The latest placement is the page's PPA, because a page whose program
+  // failed is placed again
+  assign o_done_ppa = ppa_r;
+
+  // Keep the slots of forced copies in flight out of replacement, and bound
+  // their number so that a victim always remains
+  always_comb begin
+    o_pin = '0;
+    copy_count = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      copy_live[entry] = !free[entry] && copy_r[entry];
+      if (copy_live[entry]) begin
+        o_pin[slot_r[entry]] = 1'b1;
+      end
+      copy_count = copy_count + (WBT_W + 1)'(copy_live[entry]);
+    end
+  end
+
+  assign o_copy_count = copy_count;
 
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -140,11 +168,13 @@ module cfl_map_wbt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= {ENTRIES{WBT_FREE}};
+      copy_r   <= '0;
       placed_r <= '0;
       padded_r <= '0;
     end else begin
       if (i_alloc_valid) begin
         state_r[free_index]  <= WBT_STREAM;
+        copy_r[free_index]   <= i_alloc_copy;
         placed_r[free_index] <= 1'b0;
         padded_r[free_index] <= 1'b0;
       end
@@ -154,8 +184,11 @@ module cfl_map_wbt
       if (stream_end) begin
         state_r[entry_r] <= WBT_OUT;
       end
+
+      // A new placement needs a pad of its own die group
       if (place_valid) begin
         placed_r[place_index] <= 1'b1;
+        padded_r[place_index] <= 1'b0;
       end
       if (i_wbk_done_valid) begin
         state_r[done_index] <= WBT_DONE;
@@ -175,17 +208,17 @@ module cfl_map_wbt
     if (place_valid) begin
       ppa_r[place_index] <= i_wbk_place.ppa;
     end
-    if (i_wbk_done_valid) begin
-      done_ppa_r[done_index] <= i_wbk_done.ppa;
-    end
   end
 
   // Ask once for each placed writeback that a miss waits on to be padded.
-  // A miss held for a free entry waits on all of them.
+  // A miss held for a free entry waits on all of them. The victim of GC
+  // waits on forced copies, which are padded once no force is pending so
+  // that a run of forces shares die groups.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       pad_need[entry] = placed_r[entry] && !padded_r[entry] && (state_r[entry] != WBT_DONE) &&
-          (state_r[entry] != WBT_FREE) && (i_waited[entry] || i_full_wait);
+          (state_r[entry] != WBT_FREE) &&
+          (i_waited[entry] || i_full_wait || (copy_r[entry] && i_force_pad));
     end
   end
 
@@ -235,9 +268,12 @@ module cfl_map_wbt
     end
   end
 
-  // Read bank words while the buffer has room for them
-  assign o_st_read = active_r && (read_word_r < (WORD_W + 1)'(WORDS)) &&
+  // Read bank words while the buffer has room for them. A forced copy reads
+  // a slot that the pipeline still uses, so stage D's write goes first and
+  // stage B waits for the copy's read.
+  assign o_st_want = active_r && (read_word_r < (WORD_W + 1)'(WORDS)) &&
       ({1'b0, buffer_count_r} + {2'b0, read_r} < 3'd2);
+  assign o_st_read = o_st_want && !(i_d_write && (i_d_slot == o_st_slot));
   assign o_st_slot = slot_r[entry_r];
   assign o_st_word = read_word_r[WORD_W-1:0];
 
@@ -252,7 +288,7 @@ module cfl_map_wbt
 
   assign beat_fire = o_wbk_valid && i_wbk_ready;
   assign stream_end = beat_fire && last_beat;
-  assign o_evict_done_valid = stream_end;
+  assign o_evict_done_valid = stream_end && !copy_r[entry_r];
   assign o_evict_done_mshr = mshr_r[entry_r];
   assign o_evt_map_writeback = start;
 
@@ -324,25 +360,45 @@ module cfl_map_wbt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vector))
   else $error("cfl_map_wbt: segment %0d in two entries", i_seg);
 
-  // Placements and completions name a live entry, completions after the stream
+  // Placements name a live entry and may repeat. Completions follow the
+  // stream and the latest placement, and never report a failure, because a
+  // failed page is placed again by the allocator.
   a_place_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbk_place_valid |-> $onehot(
       place_vector
-  ) && !placed_r[place_index])
+  ) && state_r[place_index] != WBT_DONE)
   else $error("cfl_map_wbt: placement of segment %0d without one writeback", i_wbk_place.segment);
 
   a_done_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbk_done_valid |-> $onehot(
       done_vector
-  ) && state_r[done_index] == WBT_OUT)
+  ) && state_r[done_index] == WBT_OUT && placed_r[done_index])
   else
     $error(
         "cfl_map_wbt: completion of segment %0d without a streamed writeback", i_wbk_done.segment
     );
 
+  a_done_latest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wbk_done_valid && !(place_valid && place_index == done_index)
+      |-> i_wbk_done.ppa == ppa_r[done_index])
+  else
+    $error(
+        "cfl_map_wbt: completion of segment %0d at %0h, placed last at %0h",
+        i_wbk_done.segment,
+        i_wbk_done.ppa,
+        ppa_r[done_index]
+    );
+
   a_done_no_fail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbk_done_valid |-> !i_wbk_done.fail)
   else $error("cfl_map_wbt: failed writeback of segment %0d", i_wbk_done.segment);
+
+  // Forced copies stay within their limit
+  a_copy_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    copy_count <= (WBT_W + 1)'(FORCED_COPIES))
+  else $error("cfl_map_wbt: %0d forced copies in flight", copy_count);
 
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,0 +1,12 @@
+"""Lets pytest import the map testbench's model without a simulator."""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for path in (HERE, HERE.parent):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+# The cocotb modules run only under the simulator
+collect_ignore_glob = ["test_map*.py"]
