@@ -87,15 +87,33 @@ module cfl_alloc
     output logic [META_SLOT_W-1:0] o_mout_tdest,
 
     // GC
-    input  logic                i_gc_hold_host,
-    output logic                o_sb_closed_valid,
-    output logic [    SB_W-1:0] o_sb_closed_sb,
-    output logic                o_vcount_valid,
-    output logic [    SB_W-1:0] o_vcount_sb,
-    output logic [VCOUNT_W-1:0] o_vcount,
+    input  logic                       i_gc_hold_host,
+    input  logic                       i_gc_pad,
+    output logic                       o_sb_closed_valid,
+    output logic        [    SB_W-1:0] o_sb_closed_sb,
+    output logic        [ECOUNT_W-1:0] o_sb_closed_ecount,
+    output logic                       o_sb_retire_valid,
+    output logic        [    SB_W-1:0] o_sb_retire_sb,
+    output logic        [        17:0] o_sb_retire_end,
+    output logic                       o_vcount_valid,
+    output logic        [    SB_W-1:0] o_vcount_sb,
+    output logic        [VCOUNT_W-1:0] o_vcount,
+    output logic        [         5:0] o_credit_add,
+    output logic        [         1:0] o_credit_sub,
+    input  logic                       i_reloc_valid,
+    output logic                       o_reloc_ready,
+    input  reloc_req_t                 i_reloc,
+    output logic                       o_reloc_evt_valid,
+    output reloc_evt_t                 o_reloc_evt,
+    input  logic                       i_release_valid,
+    output logic                       o_release_ready,
+    input  sb_release_t                i_release,
+    input  logic                       i_clear_count_valid,
+    input  logic        [    SB_W-1:0] i_clear_count_sb,
 
     // Events
     output logic       o_evt_prog_host,
+    output logic       o_evt_prog_gc,
     output logic       o_evt_prog_map,
     output logic       o_evt_prog_summary,
     output logic [4:0] o_evt_prog_pad_units,
@@ -108,10 +126,10 @@ module cfl_alloc
   localparam int STREAMS_USED = COLD_STREAM_EN ? 3 : 2;
   localparam int HOST_STREAM = 0;
   localparam int GC_STREAM = 1;
+  localparam int COLD_STREAM = STREAMS_USED - 1;
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int DG_UNITS = PLANES * UNITS_PER_PAGE;
-  localparam int MSLOTS = 2 ** META_SLOT_W;
 
   logic active;
 
@@ -122,12 +140,21 @@ module cfl_alloc
   logic [LBA_W-1:0] feed_lba;
   logic [HSLOT_W-1:0] feed_slot;
   logic feed_pad;
+  logic feed_redo;
   logic pad_open_group;
   logic programmed_valid;
   logic programmed_ready;
   logic [WBI_W-1:0] programmed_wbi;
   logic answer_valid;
   logic [TRACKER_W-1:0] answer_tracker;
+
+  // Relocations
+  logic [STREAM_W-1:0] reloc_stream;
+  logic reloc_take;
+  ppa_t reloc_ppa;
+  logic placed_valid_r;
+  logic [GC_PEND_W-1:0] placed_tag_r;
+  ppa_t placed_ppa_r;
 
   // Only the host stream takes entries and only the GC stream takes map
   // pages, so parts of these per-stream signals stay unread
@@ -138,6 +165,8 @@ module cfl_alloc
   ppa_t [STREAMS_USED-1:0] unit_ppa;
   logic [STREAMS_USED-1:0][TRACKER_W-1:0] unit_tracker;
   logic [STREAMS_USED-1:0][4:0] open_data_units;
+  logic [STREAMS_USED-1:0] placed;
+  logic [STREAMS_USED-1:0] placed_data;
   logic [STREAMS_USED-1:0] map_ready;
   logic [STREAMS_USED-1:0] map_place_valid;
   logic [STREAMS_USED-1:0][SEG_W-1:0] map_place_segment;
@@ -146,6 +175,7 @@ module cfl_alloc
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SB_W-1:0] open_sb;
   logic [STREAMS_USED-1:0] group_valid;
+  logic [STREAMS_USED-1:0] group_discard;
   logic [STREAMS_USED-1:0][SB_W-1:0] group_sb;
   logic [STREAMS_USED-1:0][PAGE_W-1:0] group_page;
   logic [STREAMS_USED-1:0][DIE_W-1:0] group_die;
@@ -154,6 +184,7 @@ module cfl_alloc
   bslot_t [STREAMS_USED-1:0][DG_UNITS-1:0] group_slot;
   logic [STREAMS_USED-1:0][DG_UNITS-1:0][WBI_W-1:0] group_reference;
   logic [STREAMS_USED-1:0] group_pop;
+  logic group_popped_discard;
   logic [STREAMS_USED-1:0] summary_valid;
   logic [STREAMS_USED-1:0] summary_ready;
   logic [STREAMS_USED-1:0][BEAT_W-1:0] summary_data;
@@ -162,40 +193,74 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] close_valid;
   logic [STREAMS_USED-1:0][SB_W-1:0] close_sb;
   logic [STREAMS_USED-1:0] close_ready;
+  logic closed_ready;
+  logic [STREAMS_USED-1:0] retire_valid;
+  logic [STREAMS_USED-1:0][SB_W-1:0] retire_sb;
+  logic [STREAMS_USED-1:0][17:0] retire_end;
+  logic [STREAMS_USED-1:0] retire_ready;
+  logic [STREAMS_USED*TRACKERS-1:0] drained;
 
   // Map pages
+  logic mout_map_valid;
+  logic mout_map_ready;
+  logic [SEG_W-1:0] mout_map_segment;
+  logic [META_SLOT_W-1:0] mout_map_mslot;
   logic map_valid;
   logic [SEG_W-1:0] map_segment;
   logic [META_SLOT_W-1:0] map_mslot;
-  logic [SEG_W-1:0] mslot_segment_r[MSLOTS];
+  logic map_pad;
   logic map_done_valid;
   logic [META_SLOT_W-1:0] map_done_mslot;
   ppa_t map_done_ppa;
-  logic map_done_fail;
-  logic wbk_done_valid_r;
-  wbk_done_t wbk_done_r;
 
-  // Program follow-up
+  // Program records and follow-up
+  logic record_valid;
+  logic record_discard;
+  logic [GID_W-1:0] record_gid;
+  logic [STREAM_W-1:0] record_stream;
+  logic [TRACKER_W-1:0] record_tracker;
+  logic [SB_W-1:0] record_sb;
+  logic [PAGE_W-1:0] record_page;
+  logic [DIE_W-1:0] record_die;
+  oob_kind_e [DG_UNITS-1:0] record_kind;
+  logic [DG_UNITS-1:0][WBI_W-1:0] record_reference;
+  logic gid_free_valid;
+  logic [GID_W-1:0] gid_free;
   logic cas_owed_valid;
   logic [TRACKER_W-1:0] cas_owed_tracker;
   logic done_valid;
   logic [STREAM_W-1:0] done_stream;
   logic [TRACKER_W-1:0] done_tracker;
   logic done_summary;
+  logic done_park;
+  logic replayed_valid;
+  logic [STREAM_W-1:0] replayed_stream;
+  logic [TRACKER_W-1:0] replayed_tracker;
+  logic fail_valid;
+  logic [STREAM_W-1:0] fail_stream;
+  logic [TRACKER_W-1:0] fail_tracker;
+  logic redo_host_valid;
+  logic [WBI_W-1:0] redo_host_wbi;
+  logic redo_host_last;
+  logic redo_map_valid;
+  logic [META_SLOT_W-1:0] redo_map_mslot;
+  logic redo_map_last;
 
-  // Pad by PPA and closing
+  // Pad by PPA, closing, retiring and pacing
   logic padp_valid_r;
   logic [SB_W-1:0] padp_sb_r;
   logic [PAGE_W-1:0] padp_page_r;
   logic [DIE_W-1:0] padp_die_r;
-  logic closed_valid_r;
-  logic [SB_W-1:0] closed_sb_r;
+  logic retire_valid_r;
+  logic [SB_W-1:0] retire_sb_r;
+  logic [17:0] retire_end_r;
   logic hold_host_r;
-
-  // No unit returns superblocks to the pool yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic release_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic gc_pad_r;
+  logic [5:0] credit_add_nxt;
+  logic [1:0] credit_sub_nxt;
+  logic [5:0] credit_add_r;
+  logic [1:0] credit_sub_r;
+  logic [SB_W-1:0] closing_sb;
 
   assign o_sweep_done = active;
 
@@ -227,6 +292,7 @@ module cfl_alloc
       .o_feed_lba        (feed_lba),
       .o_feed_slot       (feed_slot),
       .o_feed_pad        (feed_pad),
+      .o_feed_redo       (feed_redo),
       .i_feed_ppa        (unit_ppa[HOST_STREAM]),
       .i_feed_tracker    (unit_tracker[HOST_STREAM]),
       .i_open_data_units (open_data_units[HOST_STREAM]),
@@ -234,6 +300,9 @@ module cfl_alloc
       .i_programmed_valid(programmed_valid),
       .o_programmed_ready(programmed_ready),
       .i_programmed_wbi  (programmed_wbi),
+      .i_redo_valid      (redo_host_valid),
+      .i_redo_wbi        (redo_host_wbi),
+      .i_redo_last       (redo_host_last),
       .o_answer_valid    (answer_valid),
       .o_answer_tracker  (answer_tracker)
   );
@@ -247,9 +316,11 @@ module cfl_alloc
     if (!i_rst_n) begin
       padp_valid_r <= 1'b0;
       hold_host_r  <= 1'b0;
+      gc_pad_r     <= 1'b0;
     end else begin
       padp_valid_r <= i_padp_valid && o_padp_ready;
       hold_host_r  <= i_gc_hold_host;
+      gc_pad_r     <= i_gc_pad && active;
     end
   end
 
@@ -259,10 +330,62 @@ module cfl_alloc
     padp_die_r  <= i_padp.die;
   end
 
+  // Send a relocation to the cold stream when it asks for one and there is
+  // one, else to the GC stream
+  assign reloc_stream = (COLD_STREAM_EN && i_reloc.cold) ? STREAM_W'(COLD_STREAM) :
+      STREAM_W'(GC_STREAM);
+  always_comb begin
+    o_reloc_ready = 1'b0;
+    reloc_ppa = '0;
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (reloc_stream == STREAM_W'(s)) begin
+        o_reloc_ready = unit_ready[s];
+        reloc_ppa = unit_ppa[s];
+      end
+    end
+  end
+
+  assign reloc_take = i_reloc_valid && o_reloc_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      placed_valid_r <= 1'b0;
+    end else begin
+      placed_valid_r <= reloc_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reloc_take) begin
+      placed_tag_r <= i_reloc.tag;
+      placed_ppa_r <= reloc_ppa;
+    end
+  end
+
   // Streams: host, GC and, when present, cold
   for (genvar s = 0; s < STREAMS_USED; s++) begin : g_stream
     localparam bit IS_HOST = s == HOST_STREAM;
     localparam bit IS_GC = s == GC_STREAM;
+
+    logic stream_unit_valid;
+    logic [WBI_W-1:0] stream_unit_reference;
+    logic [LBA_W-1:0] stream_unit_lba;
+    bslot_t stream_unit_slot;
+
+    // Host entries in the host stream, relocations in the others
+    always_comb begin
+      if (IS_HOST) begin
+        stream_unit_valid     = feed_valid;
+        stream_unit_reference = feed_wbi;
+        stream_unit_lba       = feed_lba;
+        stream_unit_slot      = '{pool: POOL_HOST, index: feed_slot};
+      end else begin
+        stream_unit_valid     = i_reloc_valid && (reloc_stream == STREAM_W'(s));
+        stream_unit_reference = i_reloc.tag;
+        stream_unit_lba       = i_reloc.lba;
+        stream_unit_slot      = '{pool: POOL_GC, index: SLOT_IDX_W'(i_reloc.gslot)};
+      end
+    end
 
     cfl_alloc_stream #(
         .STREAM        (s),
@@ -278,25 +401,29 @@ module cfl_alloc
         .o_open_req            (open_req[s]),
         .i_open_grant          (open_grant[s]),
         .i_open_sb             (open_sb),
-        .i_unit_valid          (IS_HOST && feed_valid),
+        .i_unit_valid          (stream_unit_valid),
         .o_unit_ready          (unit_ready[s]),
-        .i_unit_reference      (feed_wbi),
-        .i_unit_lba            (feed_lba),
-        .i_unit_slot           ('{pool: POOL_HOST, index: feed_slot}),
+        .i_unit_reference      (stream_unit_reference),
+        .i_unit_lba            (stream_unit_lba),
+        .i_unit_slot           (stream_unit_slot),
         .i_unit_pad            (IS_HOST && feed_pad),
-        .i_unit_hold           (IS_HOST && hold_host_r),
+        .i_unit_hold           (IS_HOST && hold_host_r && !feed_redo),
+        .i_unit_redo           (IS_HOST && feed_redo),
         .o_unit_ppa            (unit_ppa[s]),
         .o_unit_tracker        (unit_tracker[s]),
         .o_open_data_units     (open_data_units[s]),
+        .o_placed              (placed[s]),
+        .o_placed_data         (placed_data[s]),
         .i_map_valid           (IS_GC && map_valid),
         .o_map_ready           (map_ready[s]),
         .i_map_segment         (map_segment),
         .i_map_mslot           (map_mslot),
+        .i_map_pad             (IS_GC && map_pad),
         .o_map_place_valid     (map_place_valid[s]),
         .o_map_place_segment   (map_place_segment[s]),
         .o_map_place_mslot     (map_place_mslot[s]),
         .o_map_place_ppa       (map_place_ppa[s]),
-        .i_pad_open_group      (IS_HOST && pad_open_group),
+        .i_pad_open_group      (IS_HOST ? pad_open_group : gc_pad_r),
         .i_pad_valid           (padp_valid_r),
         .i_pad_sb              (padp_sb_r),
         .i_pad_page            (padp_page_r),
@@ -309,7 +436,9 @@ module cfl_alloc
         .o_group_oob           (group_oob[s]),
         .o_group_slot          (group_slot[s]),
         .o_group_reference     (group_reference[s]),
+        .o_group_discard       (group_discard[s]),
         .i_group_pop           (group_pop[s]),
+        .i_group_issue         (!group_popped_discard),
         .o_summary_valid       (summary_valid[s]),
         .i_summary_ready       (summary_ready[s]),
         .o_summary_data        (summary_data[s]),
@@ -318,43 +447,108 @@ module cfl_alloc
         .i_done_valid          (done_valid && (done_stream == STREAM_W'(s))),
         .i_done_tracker        (done_tracker),
         .i_done_summary        (done_summary),
+        .i_done_park           (done_park),
+        .i_replayed_valid      (replayed_valid && (replayed_stream == STREAM_W'(s))),
+        .i_replayed_tracker    (replayed_tracker),
         .i_cas_owed_valid      (IS_HOST && cas_owed_valid),
         .i_cas_owed_tracker    (cas_owed_tracker),
         .i_cas_answered_valid  (IS_HOST && answer_valid),
         .i_cas_answered_tracker(answer_tracker),
+        .i_fail_valid          (fail_valid && (fail_stream == STREAM_W'(s))),
+        .i_fail_tracker        (fail_tracker),
+        .o_drained             (drained[s*TRACKERS+:TRACKERS]),
         .o_close_valid         (close_valid[s]),
         .o_close_sb            (close_sb[s]),
-        .i_close_ready         (close_ready[s])
+        .i_close_ready         (close_ready[s]),
+        .o_retire_valid        (retire_valid[s]),
+        .o_retire_sb           (retire_sb[s]),
+        .o_retire_end          (retire_end[s]),
+        .i_retire_ready        (retire_ready[s])
     );
   end
 
-  // Report closed superblocks one at a time
+  // Count placed units for pacing. Relocations remove credit and every
+  // other unit adds it.
+  always_comb begin
+    logic [5:0] add;
+    logic [1:0] sub;
+    add = '0;
+    sub = '0;
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (s != HOST_STREAM && placed_data[s]) begin
+        sub = sub + 1'b1;
+      end else if (placed[s]) begin
+        add = add + 1'b1;
+      end
+    end
+    credit_add_nxt = add;
+    credit_sub_nxt = sub;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_add_r <= '0;
+      credit_sub_r <= '0;
+    end else begin
+      credit_add_r <= credit_add_nxt;
+      credit_sub_r <= credit_sub_nxt;
+    end
+  end
+
+  assign o_credit_add = credit_add_r;
+  assign o_credit_sub = credit_sub_r;
+
+  // Report closed superblocks one at a time, with the erase count read on the way
   always_comb begin
     close_ready = '0;
     for (int s = STREAMS_USED - 1; s >= 0; s--) begin
       if (close_valid[s]) begin
         close_ready = '0;
-        close_ready[s] = 1'b1;
+        close_ready[s] = closed_ready;
+      end
+    end
+  end
+
+  always_comb begin
+    closing_sb = '0;
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (close_ready[s]) begin
+        closing_sb = close_sb[s];
+      end
+    end
+  end
+
+  // Report superblocks to retire one at a time
+  always_comb begin
+    retire_ready = '0;
+    for (int s = STREAMS_USED - 1; s >= 0; s--) begin
+      if (retire_valid[s]) begin
+        retire_ready = '0;
+        retire_ready[s] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      closed_valid_r <= 1'b0;
-      closed_sb_r    <= '0;
+      retire_valid_r <= 1'b0;
     end else begin
-      closed_valid_r <= |close_ready;
-      for (int s = 0; s < STREAMS_USED; s++) begin
-        if (close_ready[s]) begin
-          closed_sb_r <= close_sb[s];
-        end
+      retire_valid_r <= |retire_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < STREAMS_USED; s++) begin
+      if (retire_ready[s]) begin
+        retire_sb_r  <= retire_sb[s];
+        retire_end_r <= retire_end[s];
       end
     end
   end
 
-  assign o_sb_closed_valid = closed_valid_r;
-  assign o_sb_closed_sb = closed_sb_r;
+  assign o_sb_retire_valid = retire_valid_r;
+  assign o_sb_retire_sb = retire_sb_r;
+  assign o_sb_retire_end = retire_end_r;
 
   // Map pages leave on the metadata stream before they are placed
   cfl_alloc_mout #(
@@ -377,67 +571,105 @@ module cfl_alloc
       .o_mout_tdata      (o_mout_tdata),
       .o_mout_tlast      (o_mout_tlast),
       .o_mout_tdest      (o_mout_tdest),
-      .o_map_valid       (map_valid),
-      .i_map_ready       (map_ready[GC_STREAM]),
-      .o_map_segment     (map_segment),
-      .o_map_mslot       (map_mslot)
+      .o_map_valid       (mout_map_valid),
+      .i_map_ready       (mout_map_ready),
+      .o_map_segment     (mout_map_segment),
+      .o_map_mslot       (mout_map_mslot)
   );
 
-  // Remember the segment of each writeback slot until its program is done
-  always_ff @(posedge i_clk) begin
-    if (map_place_valid[GC_STREAM]) begin
-      mslot_segment_r[map_place_mslot[GC_STREAM]] <= map_place_segment[GC_STREAM];
-    end
-  end
+  // Map pages placed again after a failed program go ahead of new ones
+  cfl_alloc_mpage u_mpage (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_new_valid      (mout_map_valid),
+      .o_new_ready      (mout_map_ready),
+      .i_new_segment    (mout_map_segment),
+      .i_new_mslot      (mout_map_mslot),
+      .i_redo_valid     (redo_map_valid),
+      .i_redo_mslot     (redo_map_mslot),
+      .i_redo_last      (redo_map_last),
+      .o_map_valid      (map_valid),
+      .i_map_ready      (map_ready[GC_STREAM]),
+      .o_map_segment    (map_segment),
+      .o_map_mslot      (map_mslot),
+      .o_map_pad        (map_pad),
+      .i_place_valid    (map_place_valid[GC_STREAM]),
+      .i_place_segment  (map_place_segment[GC_STREAM]),
+      .i_place_mslot    (map_place_mslot[GC_STREAM]),
+      .i_place_ppa      (map_place_ppa[GC_STREAM]),
+      .i_done_valid     (map_done_valid),
+      .i_done_mslot     (map_done_mslot),
+      .i_done_ppa       (map_done_ppa),
+      .o_wbk_place_valid(o_wbk_place_valid),
+      .o_wbk_place      (o_wbk_place),
+      .o_wbk_done_valid (o_wbk_done_valid),
+      .o_wbk_done       (o_wbk_done)
+  );
 
-  assign o_wbk_place_valid = map_place_valid[GC_STREAM];
-  assign o_wbk_place = '{segment: map_place_segment[GC_STREAM], ppa: map_place_ppa[GC_STREAM]};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wbk_done_valid_r <= 1'b0;
-    end else begin
-      wbk_done_valid_r <= map_done_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (map_done_valid) begin
-      wbk_done_r <= '{
-          segment: mslot_segment_r[map_done_mslot],
-          ppa: map_done_ppa,
-          fail: map_done_fail
-      };
-    end
-  end
-
-  assign o_wbk_done_valid = wbk_done_valid_r;
-  assign o_wbk_done = wbk_done_r;
-
-  // Programs
+  // Program issue
   cfl_alloc_prog #(
+      .STREAMS_USED(STREAMS_USED),
+      .PLANES      (PLANES),
+      .TRACKER_W   (TRACKER_W)
+  ) u_prog (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_active          (active && i_flash_live),
+      .i_group_valid     (group_valid),
+      .i_group_discard   (group_discard),
+      .i_group_sb        (group_sb),
+      .i_group_page      (group_page),
+      .i_group_die       (group_die),
+      .i_group_tracker   (group_tracker),
+      .i_group_oob       (group_oob),
+      .i_group_slot      (group_slot),
+      .i_group_reference (group_reference),
+      .o_group_pop       (group_pop),
+      .o_group_discard   (group_popped_discard),
+      .o_prog_valid      (o_prog_valid),
+      .i_prog_ready      (i_prog_ready),
+      .o_prog            (o_prog),
+      .o_record_valid    (record_valid),
+      .o_record_discard  (record_discard),
+      .o_record_gid      (record_gid),
+      .o_record_stream   (record_stream),
+      .o_record_tracker  (record_tracker),
+      .o_record_sb       (record_sb),
+      .o_record_page     (record_page),
+      .o_record_die      (record_die),
+      .o_record_kind     (record_kind),
+      .o_record_reference(record_reference),
+      .i_gid_free_valid  (gid_free_valid),
+      .i_gid_free        (gid_free)
+  );
+
+  // Program completion and failure recovery
+  cfl_alloc_done #(
       .STREAMS_USED  (STREAMS_USED),
       .PLANES        (PLANES),
       .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
-      .TRACKER_W     (TRACKER_W)
-  ) u_prog (
+      .TRACKERS      (TRACKERS)
+  ) u_done (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_active            (active && i_flash_live),
-      .i_group_valid       (group_valid),
-      .i_group_sb          (group_sb),
-      .i_group_page        (group_page),
-      .i_group_die         (group_die),
-      .i_group_tracker     (group_tracker),
-      .i_group_oob         (group_oob),
-      .i_group_slot        (group_slot),
-      .i_group_reference   (group_reference),
-      .o_group_pop         (group_pop),
-      .o_prog_valid        (o_prog_valid),
-      .i_prog_ready        (i_prog_ready),
-      .o_prog              (o_prog),
+      .i_record_valid      (record_valid),
+      .i_record_discard    (record_discard),
+      .i_record_gid        (record_gid),
+      .i_record_stream     (record_stream),
+      .i_record_tracker    (record_tracker),
+      .i_record_sb         (record_sb),
+      .i_record_page       (record_page),
+      .i_record_die        (record_die),
+      .i_record_kind       (record_kind),
+      .i_record_reference  (record_reference),
+      .o_gid_free_valid    (gid_free_valid),
+      .o_gid_free          (gid_free),
       .i_prog_evt_valid    (i_prog_evt_valid),
       .i_prog_evt          (i_prog_evt),
+      .o_fail_valid        (fail_valid),
+      .o_fail_stream       (fail_stream),
+      .o_fail_tracker      (fail_tracker),
+      .i_drained           (drained),
       .o_host_valid        (programmed_valid),
       .i_host_ready        (programmed_ready),
       .o_host_wbi          (programmed_wbi),
@@ -447,11 +679,26 @@ module cfl_alloc
       .o_done_stream       (done_stream),
       .o_done_tracker      (done_tracker),
       .o_done_summary      (done_summary),
+      .o_done_park         (done_park),
+      .o_replayed_valid    (replayed_valid),
+      .o_replayed_stream   (replayed_stream),
+      .o_replayed_tracker  (replayed_tracker),
       .o_map_done_valid    (map_done_valid),
       .o_map_done_mslot    (map_done_mslot),
       .o_map_done_ppa      (map_done_ppa),
-      .o_map_done_fail     (map_done_fail),
+      .o_redo_host_valid   (redo_host_valid),
+      .o_redo_host_wbi     (redo_host_wbi),
+      .o_redo_host_last    (redo_host_last),
+      .o_redo_map_valid    (redo_map_valid),
+      .o_redo_map_mslot    (redo_map_mslot),
+      .o_redo_map_last     (redo_map_last),
+      .i_placed_valid      (placed_valid_r),
+      .i_placed_tag        (placed_tag_r),
+      .i_placed_ppa        (placed_ppa_r),
+      .o_reloc_evt_valid   (o_reloc_evt_valid),
+      .o_reloc_evt         (o_reloc_evt),
       .o_evt_prog_host     (o_evt_prog_host),
+      .o_evt_prog_gc       (o_evt_prog_gc),
       .o_evt_prog_map      (o_evt_prog_map),
       .o_evt_prog_summary  (o_evt_prog_summary),
       .o_evt_prog_pad_units(o_evt_prog_pad_units),
@@ -480,12 +727,20 @@ module cfl_alloc
       .i_open_req        (open_req),
       .o_open_grant      (open_grant),
       .o_open_sb         (open_sb),
-      .i_release_valid   (1'b0),
-      .o_release_ready   (release_ready),
-      .i_release_sb      ('0),
+      .i_release_valid   (i_release_valid),
+      .o_release_ready   (o_release_ready),
+      .i_release         (i_release),
+      .i_closed_valid    (|close_ready),
+      .o_closed_ready    (closed_ready),
+      .i_closed_sb       (closing_sb),
+      .o_sb_closed_valid (o_sb_closed_valid),
+      .o_sb_closed_sb    (o_sb_closed_sb),
+      .o_sb_closed_ecount(o_sb_closed_ecount),
       .i_vdelta_valid    (i_vdelta_valid),
       .o_vdelta_ready    (o_vdelta_ready),
       .i_vdelta          (i_vdelta),
+      .i_clear_valid     (i_clear_count_valid),
+      .i_clear_sb        (i_clear_count_sb),
       .o_vcount_valid    (o_vcount_valid),
       .o_vcount_sb       (o_vcount_sb),
       .o_vcount          (o_vcount),
@@ -500,9 +755,71 @@ module cfl_alloc
   );
 
 `ifndef SYNTHESIS
+  localparam int RELOC_TAGS = 2 ** GC_PEND_W;
+  localparam logic [1:0] TAG_FREE = 2'd0;
+  localparam logic [1:0] TAG_PLACED = 2'd1;
+  localparam logic [1:0] TAG_TAKEN = 2'd2;
+
+  logic [1:0] tag_state_r[RELOC_TAGS];
+
+  // Follow each relocation tag through placed, taken and done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < RELOC_TAGS; t++) begin
+        tag_state_r[t] <= TAG_FREE;
+      end
+    end else if (o_reloc_evt_valid) begin
+      case (o_reloc_evt.kind)
+        RELOC_PLACED: tag_state_r[o_reloc_evt.tag] <= TAG_PLACED;
+        RELOC_TAKEN: tag_state_r[o_reloc_evt.tag] <= TAG_TAKEN;
+        default: tag_state_r[o_reloc_evt.tag] <= TAG_FREE;
+      endcase
+    end
+  end
+
   a_single_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(map_place_valid))
   else $error("cfl_alloc: map page placed in two streams");
+
+  // Relocations
+  a_reloc_placed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_PLACED |-> tag_state_r[o_reloc_evt.tag] == TAG_FREE)
+  else $error("cfl_alloc: relocation tag %0d placed twice", o_reloc_evt.tag);
+
+  a_reloc_taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_TAKEN |-> tag_state_r[o_reloc_evt.tag] == TAG_PLACED)
+  else $error("cfl_alloc: relocation tag %0d taken without a placement", o_reloc_evt.tag);
+
+  a_reloc_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_DONE |-> tag_state_r[o_reloc_evt.tag] == TAG_TAKEN)
+  else $error("cfl_alloc: relocation tag %0d done before it was taken", o_reloc_evt.tag);
+
+  a_reloc_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reloc_evt_valid |-> o_reloc_evt.kind != 2'd3)
+  else $error("cfl_alloc: relocation event of no kind");
+
+  a_reloc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reloc_valid && !o_reloc_ready |=> i_reloc_valid && $stable(
+      i_reloc
+  ))
+  else $error("cfl_alloc: relocation request changed before it was taken");
+
+  a_release_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid && !o_release_ready |=> i_release_valid && $stable(
+      i_release
+  ))
+  else $error("cfl_alloc: release changed before it was taken");
+
+  // Pacing counts
+  a_credit_sub_relocations :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_sub == 2'(placed_valid_r))
+  else $error("cfl_alloc: relocation credit does not match the relocations placed");
 `endif
 
 endmodule

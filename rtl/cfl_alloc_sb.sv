@@ -27,15 +27,25 @@ module cfl_alloc_sb
     output logic [STREAMS_USED-1:0] o_open_grant,
     output logic [        SB_W-1:0] o_open_sb,
 
-    // Superblocks returned to the pool
-    input  logic            i_release_valid,
-    output logic            o_release_ready,
-    input  logic [SB_W-1:0] i_release_sb,
+    // Superblocks returned to the pool or retired
+    input  logic        i_release_valid,
+    output logic        o_release_ready,
+    input  sb_release_t i_release,
+
+    // Closed superblocks with their erase counts
+    input  logic                i_closed_valid,
+    output logic                o_closed_ready,
+    input  logic [    SB_W-1:0] i_closed_sb,
+    output logic                o_sb_closed_valid,
+    output logic [    SB_W-1:0] o_sb_closed_sb,
+    output logic [ECOUNT_W-1:0] o_sb_closed_ecount,
 
     // Valid counts
     input  logic                   i_vdelta_valid,
     output logic                   o_vdelta_ready,
     input  vdelta_t                i_vdelta,
+    input  logic                   i_clear_valid,
+    input  logic    [    SB_W-1:0] i_clear_sb,
     output logic                   o_vcount_valid,
     output logic    [    SB_W-1:0] o_vcount_sb,
     output logic    [VCOUNT_W-1:0] o_vcount,
@@ -58,6 +68,8 @@ module cfl_alloc_sb
   localparam int DIE_COUNT_W = DIE_W + 1;
   localparam int STAGES = 2;
   localparam int HOST_STREAM = 0;
+  localparam int CLEAR_DEPTH = 2;
+  localparam int CLEAR_PTR_W = $clog2(CLEAR_DEPTH) + 1;
 
   // Read-only threshold, from the data units of one superblock
   localparam longint UNITS = longint'(PAGES) * DIES * PLANES * UNITS_PER_PAGE;
@@ -81,6 +93,13 @@ module cfl_alloc_sb
   logic fill_pending_r;
   logic [SB_W-1:0] pool_rdata;
   logic [10:0] free_count;
+
+  // Released superblocks
+  logic release_hold_r;
+  logic release_retire_r;
+  logic [SB_W-1:0] release_sb_r;
+  logic release_apply;
+  logic erase_retire;
 
   // Erase-ahead stages with the pool head in stage 0
   logic [STAGES-1:0] stage_valid_r;
@@ -117,8 +136,17 @@ module cfl_alloc_sb
   logic ecount_fetch_r;
   logic ecount_update_r;
   logic [SB_W-1:0] ecount_sb_r;
+  logic [SB_W-1:0] ecount_write_sb_r;
   logic [ECOUNT_W-1:0] ecount_rdata;
   logic [ECOUNT_W-1:0] ecount_r;
+  logic closed_hold_r;
+  logic [SB_W-1:0] closed_sb_r;
+  logic closed_read;
+  logic closed_fetch_r;
+  logic [SB_W-1:0] closed_fetch_sb_r;
+  logic closed_valid_r;
+  logic [SB_W-1:0] closed_out_sb_r;
+  logic [ECOUNT_W-1:0] closed_ecount_r;
 
   // Valid counts
   logic dec_pending_r;
@@ -126,16 +154,27 @@ module cfl_alloc_sb
   logic [SB_W-1:0] dec_sb_r;
   logic [SB_W-1:0] inc_sb_r;
   logic [AMOUNT_W-1:0] amount_r;
+  logic zero_pending_r;
+  logic [SB_W-1:0] zero_sb_r;
+  logic [SB_W-1:0] clear_sb_r[CLEAR_DEPTH];
+  logic [CLEAR_PTR_W-1:0] clear_wr_r;
+  logic [CLEAR_PTR_W-1:0] clear_rd_r;
+  logic clear_waiting;
+  logic take_slot;
+  logic clear_take;
   logic vdelta_take;
   logic change_valid;
   logic change_inc;
+  logic change_zero;
   logic [SB_W-1:0] change_sb;
   logic fetch_valid_r;
   logic fetch_inc_r;
+  logic fetch_zero_r;
   logic [SB_W-1:0] fetch_sb_r;
   logic [AMOUNT_W-1:0] fetch_amount_r;
   logic update_valid_r;
   logic update_inc_r;
+  logic update_zero_r;
   logic [SB_W-1:0] update_sb_r;
   logic [AMOUNT_W-1:0] update_amount_r;
   logic [VCOUNT_W-1:0] update_read_r;
@@ -162,14 +201,25 @@ module cfl_alloc_sb
 
   assign o_sweep_done = !sweep_r;
 
-  // Fill the pool in the sweep, then take back released superblocks
-  assign o_release_ready = !sweep_r && (32'(pool_count_r) < SUPERBLOCKS);
-  assign pool_push = sweep_r || (i_release_valid && o_release_ready);
+  // Fill the pool in the sweep, then take back released superblocks. A
+  // release waits a cycle when an erase failure retires a superblock, so
+  // that one superblock is retired at a time.
+  assign o_release_ready = !sweep_r && !release_hold_r;
+  assign erase_retire = |retire;
+  assign release_apply = release_hold_r && !erase_retire;
+  assign pool_push = sweep_r || (release_apply && !release_retire_r);
   always_comb begin
-    pool_push_sb = i_release_sb;
+    pool_push_sb = release_sb_r;
     if (sweep_r) begin
       pool_push_sb = '0;
       pool_push_sb[SB_AW-1:0] = sweep_index_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_release_valid && o_release_ready) begin
+      release_sb_r     <= i_release.sb;
+      release_retire_r <= i_release.retire;
     end
   end
   assign pool_fill = !sweep_r && (pool_count_r != '0) &&
@@ -282,20 +332,24 @@ module cfl_alloc_sb
     end
   end
 
-  // Raise the erase count of a superblock erased without failure
+  // Raise the erase count of a superblock erased without failure, and read
+  // it for a closed superblock when the port is free. Two erases can end in
+  // consecutive cycles, so the superblock travels with its count.
   assign ecount_read = |success;
   assign ecount_read_sb = success[0] ? stage_sb_r[0] : stage_sb_r[1];
+  assign closed_read = closed_hold_r && !ecount_read;
+  assign o_closed_ready = !closed_hold_r;
 
   cfl_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
       .WIDTH(ECOUNT_W)
   ) u_ecount_ram (
       .i_clk  (i_clk),
-      .i_re   (ecount_read),
-      .i_raddr(ecount_read_sb[SB_AW-1:0]),
+      .i_re   (ecount_read || closed_read),
+      .i_raddr(ecount_read ? ecount_read_sb[SB_AW-1:0] : closed_sb_r[SB_AW-1:0]),
       .o_rdata(ecount_rdata),
       .i_we   (sweep_r || ecount_update_r),
-      .i_waddr(sweep_r ? sweep_index_r : ecount_sb_r[SB_AW-1:0]),
+      .i_waddr(sweep_r ? sweep_index_r : ecount_write_sb_r[SB_AW-1:0]),
       .i_wdata(sweep_r ? '0 : ecount_r + 1'b1)
   );
 
@@ -304,18 +358,53 @@ module cfl_alloc_sb
       ecount_sb_r <= ecount_read_sb;
     end
     if (ecount_fetch_r) begin
-      ecount_r <= ecount_rdata;
+      ecount_r          <= ecount_rdata;
+      ecount_write_sb_r <= ecount_sb_r;
+    end
+    if (i_closed_valid && o_closed_ready) begin
+      closed_sb_r <= i_closed_sb;
+    end
+    if (closed_read) begin
+      closed_fetch_sb_r <= closed_sb_r;
+    end
+    if (closed_fetch_r) begin
+      closed_out_sb_r <= closed_fetch_sb_r;
+      closed_ecount_r <= ecount_rdata;
     end
   end
 
-  // Split a valid-count change into its decrement and increment
-  assign o_vdelta_ready = !sweep_r && !(dec_pending_r && inc_pending_r);
-  assign vdelta_take = i_vdelta_valid && o_vdelta_ready;
-  assign change_valid = dec_pending_r || inc_pending_r;
-  assign change_inc = !dec_pending_r;
-  assign change_sb = dec_pending_r ? dec_sb_r : inc_sb_r;
+  assign o_sb_closed_valid  = closed_valid_r;
+  assign o_sb_closed_sb     = closed_out_sb_r;
+  assign o_sb_closed_ecount = closed_ecount_r;
+
+  // Split a valid-count change into its decrement and increment. A cleared
+  // count has no ready, so it waits in a short queue and goes ahead of the
+  // next change. At most one change is pending when another is taken, and it
+  // is applied in that cycle.
+  assign clear_waiting      = clear_rd_r != clear_wr_r;
+  assign take_slot          = !sweep_r && !(dec_pending_r && inc_pending_r);
+  assign clear_take         = take_slot && clear_waiting;
+  assign o_vdelta_ready     = take_slot && !clear_waiting;
+  assign vdelta_take        = i_vdelta_valid && o_vdelta_ready;
+  assign change_valid       = dec_pending_r || inc_pending_r || zero_pending_r;
+  assign change_inc         = !dec_pending_r && inc_pending_r;
+  assign change_zero        = !dec_pending_r && !inc_pending_r;
+  always_comb begin
+    change_sb = zero_sb_r;
+    if (dec_pending_r) begin
+      change_sb = dec_sb_r;
+    end else if (inc_pending_r) begin
+      change_sb = inc_sb_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
+    if (i_clear_valid) begin
+      clear_sb_r[clear_wr_r[CLEAR_PTR_W-2:0]] <= i_clear_sb;
+    end
+    if (clear_take) begin
+      zero_sb_r <= clear_sb_r[clear_rd_r[CLEAR_PTR_W-2:0]];
+    end
     if (vdelta_take) begin
       dec_sb_r <= i_vdelta.dec_sb;
       inc_sb_r <= i_vdelta.inc_sb;
@@ -323,11 +412,13 @@ module cfl_alloc_sb
     end
     if (change_valid) begin
       fetch_inc_r    <= change_inc;
+      fetch_zero_r   <= change_zero;
       fetch_sb_r     <= change_sb;
       fetch_amount_r <= amount_r;
     end
     if (fetch_valid_r) begin
       update_inc_r    <= fetch_inc_r;
+      update_zero_r   <= fetch_zero_r;
       update_sb_r     <= fetch_sb_r;
       update_amount_r <= fetch_amount_r;
       update_read_r   <= vcount_rdata;
@@ -359,8 +450,15 @@ module cfl_alloc_sb
     end
   end
 
-  assign vcount_value = update_inc_r ? vcount_base + VCOUNT_W'(update_amount_r) :
-      vcount_base - VCOUNT_W'(update_amount_r);
+  always_comb begin
+    if (update_zero_r) begin
+      vcount_value = '0;
+    end else if (update_inc_r) begin
+      vcount_value = vcount_base + VCOUNT_W'(update_amount_r);
+    end else begin
+      vcount_value = vcount_base - VCOUNT_W'(update_amount_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (update_valid_r) begin
@@ -399,8 +497,15 @@ module cfl_alloc_sb
       erase_valid_r    <= 1'b0;
       ecount_fetch_r   <= 1'b0;
       ecount_update_r  <= 1'b0;
+      closed_hold_r    <= 1'b0;
+      closed_fetch_r   <= 1'b0;
+      closed_valid_r   <= 1'b0;
+      release_hold_r   <= 1'b0;
       dec_pending_r    <= 1'b0;
       inc_pending_r    <= 1'b0;
+      zero_pending_r   <= 1'b0;
+      clear_wr_r       <= '0;
+      clear_rd_r       <= '0;
       fetch_valid_r    <= 1'b0;
       update_valid_r   <= 1'b0;
       last_valid_r     <= 1'b0;
@@ -452,14 +557,37 @@ module cfl_alloc_sb
       ecount_fetch_r  <= ecount_read;
       ecount_update_r <= ecount_fetch_r;
 
+      // Closed superblocks and releases
+      if (i_closed_valid && o_closed_ready) begin
+        closed_hold_r <= 1'b1;
+      end else if (closed_read) begin
+        closed_hold_r <= 1'b0;
+      end
+      closed_fetch_r <= closed_read;
+      closed_valid_r <= closed_fetch_r;
+      if (i_release_valid && o_release_ready) begin
+        release_hold_r <= 1'b1;
+      end else if (release_apply) begin
+        release_hold_r <= 1'b0;
+      end
+
       // Valid-count changes
+      clear_wr_r <= clear_wr_r + CLEAR_PTR_W'(i_clear_valid);
+      clear_rd_r <= clear_rd_r + CLEAR_PTR_W'(clear_take);
       if (vdelta_take) begin
-        dec_pending_r <= i_vdelta.dec_valid;
-        inc_pending_r <= i_vdelta.inc_valid;
+        dec_pending_r  <= i_vdelta.dec_valid;
+        inc_pending_r  <= i_vdelta.inc_valid;
+        zero_pending_r <= 1'b0;
+      end else if (clear_take) begin
+        dec_pending_r  <= 1'b0;
+        inc_pending_r  <= 1'b0;
+        zero_pending_r <= 1'b1;
       end else if (dec_pending_r) begin
         dec_pending_r <= 1'b0;
-      end else begin
+      end else if (inc_pending_r) begin
         inc_pending_r <= 1'b0;
+      end else begin
+        zero_pending_r <= 1'b0;
       end
       fetch_valid_r <= change_valid;
       update_valid_r <= fetch_valid_r;
@@ -468,17 +596,45 @@ module cfl_alloc_sb
       vcount_valid_r <= update_valid_r;
 
       // Status and events
-      retired_r <= retired_r + 11'(|retire);
+      retired_r <= retired_r + 11'(erase_retire || (release_apply && release_retire_r));
       read_only_r <= (12'(SUPERBLOCKS) - 12'(retired_r)) < (READ_ONLY_BASE + 12'(i_gc_reserve));
       free_count_r <= free_count;
       evt_erase_r <= |success;
       evt_erase_fail_r <= i_erase_done_valid && i_erase_done.fail;
-      evt_retired_r <= |retire;
+      evt_retired_r <= erase_retire || (release_apply && release_retire_r);
     end
   end
 
 `ifndef SYNTHESIS
   logic [STAGES-1:0][MAX_DIES-1:0] die_done_r;
+  int shadow_count_r[SUPERBLOCKS];
+  logic [CLEAR_PTR_W-1:0] clear_count;
+
+  assign clear_count = clear_wr_r - clear_rd_r;
+
+  // Follow every count as changes are taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < SUPERBLOCKS; i++) begin
+        shadow_count_r[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < SUPERBLOCKS; i++) begin
+        int value;
+        value = shadow_count_r[i];
+        if (vdelta_take && i_vdelta.dec_valid && (32'(i_vdelta.dec_sb) == i)) begin
+          value = value - int'(i_vdelta.amount);
+        end
+        if (vdelta_take && i_vdelta.inc_valid && (32'(i_vdelta.inc_sb) == i)) begin
+          value = value + int'(i_vdelta.amount);
+        end
+        if (i_clear_valid && (32'(i_clear_sb) == i)) begin
+          value = 0;
+        end
+        shadow_count_r[i] <= value;
+      end
+    end
+  end
 
   // Track erase results per die, following the stages as they move
   always_ff @(posedge i_clk) begin
@@ -560,19 +716,44 @@ module cfl_alloc_sb
 
   a_ecount_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ecount_update_r |-> !(&ecount_r))
-  else $error("cfl_alloc_sb: erase count of superblock %0d wraps", ecount_sb_r);
+  else $error("cfl_alloc_sb: erase count of superblock %0d wraps", ecount_write_sb_r);
 
   // Valid counts
   a_vcount_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && !update_inc_r |-> vcount_base >= VCOUNT_W'(update_amount_r))
+      update_valid_r && !update_inc_r && !update_zero_r |-> vcount_base >= VCOUNT_W'(update_amount_r))
   else $error("cfl_alloc_sb: valid count of superblock %0d underflows", update_sb_r);
 
   a_vcount_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && update_inc_r |-> vcount_value <= VCOUNT_LIMIT &&
+      update_valid_r && update_inc_r && !update_zero_r |-> vcount_value <= VCOUNT_LIMIT &&
       vcount_value >= vcount_base)
   else $error("cfl_alloc_sb: valid count of superblock %0d overflows", update_sb_r);
+
+  a_clear_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(clear_count) <= CLEAR_DEPTH)
+  else $error("cfl_alloc_sb: queue of cleared counts overflows");
+
+  a_one_pending_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vdelta_take || clear_take |-> 32'(dec_pending_r) + 32'(inc_pending_r) + 32'(zero_pending_r) <= 1)
+  else $error("cfl_alloc_sb: valid-count change taken over two pending");
+
+  // Released superblocks hold no valid unit
+  a_release_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid && o_release_ready |-> shadow_count_r[i_release.sb[SB_AW-1:0]] == 0)
+  else
+    $error(
+        "cfl_alloc_sb: superblock %0d released with %0d valid units",
+        i_release.sb,
+        shadow_count_r[i_release.sb[SB_AW-1:0]]
+    );
+
+  a_release_superblock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> 32'(i_release.sb) < SUPERBLOCKS)
+  else $error("cfl_alloc_sb: release of superblock %0d past the pool", i_release.sb);
 
   a_vdelta_superblocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

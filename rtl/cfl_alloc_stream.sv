@@ -28,15 +28,19 @@ module cfl_alloc_stream
     input  bslot_t                 i_unit_slot,
     input  logic                   i_unit_pad,
     input  logic                   i_unit_hold,
+    input  logic                   i_unit_redo,
     output ppa_t                   o_unit_ppa,
     output logic   [TRACKER_W-1:0] o_unit_tracker,
     output logic   [          4:0] o_open_data_units,
+    output logic                   o_placed,
+    output logic                   o_placed_data,
 
     // Map pages
     input  logic                   i_map_valid,
     output logic                   o_map_ready,
     input  logic [      SEG_W-1:0] i_map_segment,
     input  logic [META_SLOT_W-1:0] i_map_mslot,
+    input  logic                   i_map_pad,
     output logic                   o_map_place_valid,
     output logic [      SEG_W-1:0] o_map_place_segment,
     output logic [META_SLOT_W-1:0] o_map_place_mslot,
@@ -58,7 +62,9 @@ module cfl_alloc_stream
     output oob_t   [ DG_UNITS-1:0]            o_group_oob,
     output bslot_t [ DG_UNITS-1:0]            o_group_slot,
     output logic   [ DG_UNITS-1:0][WBI_W-1:0] o_group_reference,
+    output logic                              o_group_discard,
     input  logic                              i_group_pop,
+    input  logic                              i_group_issue,
 
     // Summary stream
     output logic              o_summary_valid,
@@ -71,23 +77,33 @@ module cfl_alloc_stream
     input logic                 i_done_valid,
     input logic [TRACKER_W-1:0] i_done_tracker,
     input logic                 i_done_summary,
+    input logic                 i_done_park,
+    input logic                 i_replayed_valid,
+    input logic [TRACKER_W-1:0] i_replayed_tracker,
     input logic                 i_cas_owed_valid,
     input logic [TRACKER_W-1:0] i_cas_owed_tracker,
     input logic                 i_cas_answered_valid,
     input logic [TRACKER_W-1:0] i_cas_answered_tracker,
 
-    // Closing
+    // Program failure
+    input  logic                 i_fail_valid,
+    input  logic [TRACKER_W-1:0] i_fail_tracker,
+    output logic [ TRACKERS-1:0] o_drained,
+
+    // Closing and retiring
     output logic            o_close_valid,
     output logic [SB_W-1:0] o_close_sb,
-    input  logic            i_close_ready
+    input  logic            i_close_ready,
+    output logic            o_retire_valid,
+    output logic [SB_W-1:0] o_retire_sb,
+    output logic [    17:0] o_retire_end,
+    input  logic            i_retire_ready
 );
 
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int OFFSET_W = ($clog2(UNITS) > 10) ? $clog2(UNITS) : 11;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(UNITS - 1);
   localparam int POSITION_W = $clog2(DG_UNITS);
-  localparam int PENDING_W = 8;
-  localparam int OWED_W = WBI_W + 1;
   localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT =
       SLOT_IDX_W'((MSLOT_SUMMARY_BASE + STREAM) * UNITS_PER_PAGE);
   localparam logic [SLOT_IDX_W-1:0] PAD_SLOT = SLOT_IDX_W'(MSLOT_PAD * UNITS_PER_PAGE);
@@ -120,6 +136,12 @@ module cfl_alloc_stream
   // Placement choice
   logic moving;
   logic room;
+  logic write_failed;
+  logic live_room;
+  logic place_void;
+  logic void_close;
+  logic data_slot;
+  logic place_real;
   logic map_needs_pad;
   logic place_summary;
   logic place_map_rest;
@@ -167,30 +189,14 @@ module cfl_alloc_stream
   ppa_t map_place_ppa_r;
 
   // Trackers
-  logic [TRACKERS-1:0] tracker_valid_r;
-  logic [TRACKERS-1:0] tracker_full_r;
-  logic [SB_W-1:0] tracker_sb_r[TRACKERS];
-  logic [PENDING_W-1:0] groups_pending_r[TRACKERS];
-  logic [OWED_W-1:0] cas_owed_r[TRACKERS];
-  logic [TRACKERS-1:0] tracker_free;
+  logic tracker_available;
   logic [TRACKER_W-1:0] free_tracker;
-  logic [TRACKERS-1:0] close_candidate;
-  logic [TRACKER_W-1:0] close_tracker;
-  logic close_take;
+  logic [TRACKERS-1:0] failed;
 
   // Summary streaming
   logic summary_reading;
   logic summary_wait_r;
   logic summary_busy_r;
-
-  function automatic logic [TRACKER_W-1:0] first_set(input logic [TRACKERS-1:0] bits);
-    first_set = '0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        first_set = TRACKER_W'(i);
-      end
-    end
-  endfunction
 
   // Locate the write point
   assign position = POSITION_W'(32'(plane_r) * UNITS_PER_PAGE + 32'(unit_r));
@@ -206,17 +212,29 @@ module cfl_alloc_stream
   assign moving = assembly_full_r && !ready_valid_r;
   assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
   assign map_needs_pad = (MAP_PAGE_UNITS == 4) && ((unit_r != '0) || plane_page_summary);
-  assign place_summary = room && at_summary && !summary_busy_r;
-  assign place_map_rest = room && !at_summary && map_active_r;
-  assign place_pad = room && !at_summary && !map_active_r &&
+  assign write_failed = open_r && failed[tracker_r];
+  assign live_room = room && !write_failed;
+  assign place_summary = live_room && at_summary && !summary_busy_r;
+  assign place_map_rest = live_room && !at_summary && map_active_r;
+  assign place_pad = live_room && !at_summary && !map_active_r &&
       (pad_pending_r || (i_map_valid && map_needs_pad));
-  assign place_map_first = room && !at_summary && !map_active_r && !pad_pending_r &&
+  assign place_map_first = live_room && !at_summary && !map_active_r && !pad_pending_r &&
       i_map_valid && !map_needs_pad;
-  assign place_data = room && !at_summary && !map_active_r && !pad_pending_r && !i_map_valid &&
-      i_unit_valid && !i_unit_hold;
-  assign place_any = place_summary || place_map_rest || place_pad || place_map_first || place_data;
+  assign data_slot = live_room && !at_summary && !map_active_r && !pad_pending_r && !i_map_valid &&
+      !i_unit_hold;
+  assign place_data = data_slot && i_unit_valid;
+  assign place_real = place_summary || place_map_rest || place_pad || place_map_first || place_data;
   assign o_map_ready = place_map_first;
-  assign o_unit_ready = place_data;
+  assign o_unit_ready = data_slot;
+  assign o_placed = place_real;
+  assign o_placed_data = place_data;
+
+  // Stop at once in a superblock marked for retirement. The open die group is
+  // completed with void units so that it can be dropped whole, and the void
+  // units never reach the flash.
+  assign place_void = room && write_failed && group_started;
+  assign void_close = i_active && write_failed && !group_started;
+  assign place_any = place_real || place_void;
   assign o_unit_ppa = '{sb: sb_r, page: page_r, die: die_r, plane: plane_r, unit: unit_r};
   assign o_unit_tracker = tracker_r;
   assign o_open_data_units = assembly_data_r;
@@ -247,9 +265,7 @@ module cfl_alloc_stream
   assign unit_word = {unit_oob.kind, 3'd0, unit_oob.lba};
 
   // Open a superblock when there is work for it
-  assign tracker_free = ~tracker_valid_r;
-  assign free_tracker = first_set(tracker_free);
-  assign o_open_req = i_active && !open_r && (|tracker_free) &&
+  assign o_open_req = i_active && !open_r && tracker_available &&
       ((i_unit_valid && !i_unit_hold) || i_map_valid);
 
   // Advance the write point in multi-plane order
@@ -285,7 +301,7 @@ module cfl_alloc_stream
           die_nxt = die_r + 1'b1;
         end
       end
-      if (sb_end) begin
+      if (sb_end || (place_void && group_end)) begin
         open_nxt   = 1'b0;
         offset_nxt = '0;
         page_nxt   = '0;
@@ -293,6 +309,13 @@ module cfl_alloc_stream
         plane_nxt  = '0;
         unit_nxt   = '0;
       end
+    end else if (void_close) begin
+      open_nxt   = 1'b0;
+      offset_nxt = '0;
+      page_nxt   = '0;
+      die_nxt    = '0;
+      plane_nxt  = '0;
+      unit_nxt   = '0;
     end
   end
 
@@ -326,6 +349,7 @@ module cfl_alloc_stream
   assign o_group_page = ready_page_r;
   assign o_group_die = ready_die_r;
   assign o_group_tracker = ready_tracker_r;
+  assign o_group_discard = failed[ready_tracker_r];
 
   for (genvar u = 0; u < DG_UNITS; u++) begin : g_group_unit
     assign o_group_oob[u]       = ready_oob_r[u];
@@ -336,8 +360,8 @@ module cfl_alloc_stream
   // Pad the open die group on request
   assign pad_ppa_match = i_pad_valid && (i_pad_sb == sb_r) && (i_pad_page == page_r) &&
       (i_pad_die == die_r);
-  assign pad_hit = (group_started && (i_pad_open_group || pad_ppa_match)) ||
-      (place_data && i_unit_pad);
+  assign pad_hit = !write_failed && ((group_started && (i_pad_open_group || pad_ppa_match)) ||
+      (place_data && i_unit_pad) || (place_map_first && i_map_pad));
 
   // Report placed map pages
   always_ff @(posedge i_clk) begin
@@ -355,53 +379,47 @@ module cfl_alloc_stream
   assign o_map_place_mslot   = map_place_mslot_r;
   assign o_map_place_ppa     = map_place_ppa_r;
 
-  // Keep one tracker per superblock until it closes
-  always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      close_candidate[t] = tracker_valid_r[t] && tracker_full_r[t] &&
-          (groups_pending_r[t] == '0) && (cas_owed_r[t] == '0);
-    end
-  end
-  assign close_tracker = first_set(close_candidate);
-  assign o_close_valid = |close_candidate;
-  assign o_close_sb = tracker_sb_r[close_tracker];
-  assign close_take = o_close_valid && i_close_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tracker_valid_r <= '0;
-      tracker_full_r  <= '0;
-      for (int t = 0; t < TRACKERS; t++) begin
-        groups_pending_r[t] <= '0;
-        cas_owed_r[t]       <= '0;
-      end
-    end else begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        groups_pending_r[t] <= groups_pending_r[t] +
-            PENDING_W'(place_any && group_end && (tracker_r == TRACKER_W'(t))) -
-            PENDING_W'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
-        cas_owed_r[t] <= cas_owed_r[t] +
-            OWED_W'(i_cas_owed_valid && (i_cas_owed_tracker == TRACKER_W'(t))) -
-            OWED_W'(i_cas_answered_valid && (i_cas_answered_tracker == TRACKER_W'(t)));
-        if (place_any && sb_end && (tracker_r == TRACKER_W'(t))) begin
-          tracker_full_r[t] <= 1'b1;
-        end
-        if (close_take && (close_tracker == TRACKER_W'(t))) begin
-          tracker_valid_r[t] <= 1'b0;
-        end
-        if (i_open_grant && (free_tracker == TRACKER_W'(t))) begin
-          tracker_valid_r[t] <= 1'b1;
-          tracker_full_r[t]  <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_open_grant) begin
-      tracker_sb_r[free_tracker] <= i_open_sb;
-    end
-  end
+  // Keep one tracker per superblock until it closes or retires
+  cfl_alloc_track #(
+      .STREAM  (STREAM),
+      .TRACKERS(TRACKERS),
+      .UNITS   (UNITS),
+      .DG_UNITS(DG_UNITS)
+  ) u_track (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_open_grant          (i_open_grant),
+      .i_open_sb             (i_open_sb),
+      .o_free_valid          (tracker_available),
+      .o_free_tracker        (free_tracker),
+      .i_write_open          (open_r),
+      .i_write_tracker       (tracker_r),
+      .i_place               (place_any),
+      .i_group_end           (place_any && group_end),
+      .i_sb_end              (place_any && sb_end),
+      .i_issue_valid         (i_group_pop && i_group_issue),
+      .i_issue_tracker       (ready_tracker_r),
+      .i_done_valid          (i_done_valid),
+      .i_done_tracker        (i_done_tracker),
+      .i_done_park           (i_done_park),
+      .i_replayed_valid      (i_replayed_valid),
+      .i_replayed_tracker    (i_replayed_tracker),
+      .i_cas_owed_valid      (i_cas_owed_valid),
+      .i_cas_owed_tracker    (i_cas_owed_tracker),
+      .i_cas_answered_valid  (i_cas_answered_valid),
+      .i_cas_answered_tracker(i_cas_answered_tracker),
+      .i_fail_valid          (i_fail_valid),
+      .i_fail_tracker        (i_fail_tracker),
+      .o_failed              (failed),
+      .o_drained             (o_drained),
+      .o_close_valid         (o_close_valid),
+      .o_close_sb            (o_close_sb),
+      .i_close_ready         (i_close_ready),
+      .o_retire_valid        (o_retire_valid),
+      .o_retire_sb           (o_retire_sb),
+      .o_retire_end          (o_retire_end),
+      .i_retire_ready        (i_retire_ready)
+  );
 
   // Keep the P2L words of the open summary group
   cfl_alloc_p2l #(
@@ -409,7 +427,7 @@ module cfl_alloc_stream
   ) u_p2l (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_write         (place_any && !place_summary),
+      .i_write         (place_real && !place_summary),
       .i_write_offset  (offset_r[9:0]),
       .i_write_word    (unit_word),
       .i_start         (place_summary),
@@ -463,7 +481,7 @@ module cfl_alloc_stream
         if (moving) begin
           assembly_full_r <= 1'b0;
         end
-        assembly_data_r <= assembly_data_r + 5'(place_data);
+        assembly_data_r <= assembly_data_r + 5'(place_data && !i_unit_redo);
       end
       if (moving) begin
         ready_valid_r   <= 1'b1;
@@ -473,10 +491,12 @@ module cfl_alloc_stream
       end
 
       // Padding ends with the die group
-      pad_pending_r <= (pad_pending_r || pad_hit) && !(place_any && group_end);
+      pad_pending_r <= (pad_pending_r || pad_hit) && !(place_any && group_end) && !void_close;
 
       // Units 1 to 3 of a map page follow unit 0
-      if (place_map_first && MAP_PAGE_UNITS == 4) begin
+      if (place_void || void_close) begin
+        map_active_r <= 1'b0;
+      end else if (place_map_first && MAP_PAGE_UNITS == 4) begin
         map_active_r <= 1'b1;
         map_unit_r   <= 2'd1;
       end else if (place_map_rest) begin
@@ -502,61 +522,19 @@ module cfl_alloc_stream
   end
 
 `ifndef SYNTHESIS
-  logic [31:0] placed_units_r[TRACKERS];
-  logic [31:0] done_groups_r[TRACKERS];
   logic [SB_W-1:0] issued_sb_r;
   logic [31:0] issued_group_r;
   logic issued_any_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        placed_units_r[t] <= '0;
-        done_groups_r[t]  <= '0;
-      end
       issued_any_r <= 1'b0;
-    end else begin
-      for (int t = 0; t < TRACKERS; t++) begin
-        if (i_open_grant && (free_tracker == TRACKER_W'(t))) begin
-          placed_units_r[t] <= '0;
-          done_groups_r[t]  <= '0;
-        end else begin
-          placed_units_r[t] <= placed_units_r[t] + 32'(place_any && (tracker_r == TRACKER_W'(t)));
-          done_groups_r[t]  <= done_groups_r[t] + 32'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
-        end
-      end
-      if (i_group_pop) begin
-        issued_any_r   <= 1'b1;
-        issued_sb_r    <= ready_sb_r;
-        issued_group_r <= 32'(ready_page_r) * DIES + 32'(ready_die_r);
-      end
+    end else if (i_group_pop) begin
+      issued_any_r   <= 1'b1;
+      issued_sb_r    <= ready_sb_r;
+      issued_group_r <= 32'(ready_page_r) * DIES + 32'(ready_die_r);
     end
   end
-
-  // Closing
-  a_close_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close_take |-> placed_units_r[close_tracker] == UNITS &&
-      done_groups_r[close_tracker] * DG_UNITS == UNITS && cas_owed_r[close_tracker] == '0)
-  else
-    $error("cfl_alloc_stream %0d: superblock %0d closed with work outstanding", STREAM, o_close_sb);
-
-  a_pending_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_done_valid |-> tracker_valid_r[i_done_tracker] && groups_pending_r[i_done_tracker] != '0)
-  else $error("cfl_alloc_stream %0d: program done without a pending group", STREAM);
-
-  a_owed_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cas_answered_valid |-> tracker_valid_r[i_cas_answered_tracker] &&
-      (cas_owed_r[i_cas_answered_tracker] != '0 ||
-      (i_cas_owed_valid && i_cas_owed_tracker == i_cas_answered_tracker)))
-  else $error("cfl_alloc_stream %0d: CAS answer without an owed CAS", STREAM);
-
-  a_pending_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(&groups_pending_r[tracker_r]) && !(&cas_owed_r[tracker_r]))
-  else $error("cfl_alloc_stream %0d: tracker count overflow", STREAM);
 
   // Programs of one superblock leave in placement order
   a_group_order :
@@ -579,6 +557,19 @@ module cfl_alloc_stream
   a_open_on_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_grant |-> o_open_req)
   else $error("cfl_alloc_stream %0d: superblock granted without a request", STREAM);
+
+  // Superblocks marked for retirement
+  a_no_place_in_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_real |-> !failed[tracker_r])
+  else
+    $error(
+        "cfl_alloc_stream %0d: unit placed in superblock %0d marked for retirement", STREAM, sb_r
+    );
+
+  a_void_only_when_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_void |-> failed[tracker_r] && !place_real)
+  else $error("cfl_alloc_stream %0d: void unit in a live superblock", STREAM);
 
   a_map_page_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,6 +37,7 @@ module cfl_alloc_wbuf
     output logic [    LBA_W-1:0] o_feed_lba,
     output logic [  HSLOT_W-1:0] o_feed_slot,
     output logic                 o_feed_pad,
+    output logic                 o_feed_redo,
     input  ppa_t                 i_feed_ppa,
     input  logic [TRACKER_W-1:0] i_feed_tracker,
     input  logic [          4:0] i_open_data_units,
@@ -46,6 +47,11 @@ module cfl_alloc_wbuf
     input  logic             i_programmed_valid,
     output logic             o_programmed_ready,
     input  logic [WBI_W-1:0] i_programmed_wbi,
+
+    // Entries placed again after a program failure
+    input logic             i_redo_valid,
+    input logic [WBI_W-1:0] i_redo_wbi,
+    input logic             i_redo_last,
 
     // CAS answers to the host stream trackers
     output logic                 o_answer_valid,
@@ -57,6 +63,8 @@ module cfl_alloc_wbuf
   localparam int FEED_PTR_W = $clog2(FEED_DEPTH) + 1;
   localparam int CAS_DEPTH = 4;
   localparam int CAS_PTR_W = $clog2(CAS_DEPTH) + 1;
+  localparam int REDO_FEED_DEPTH = 2;
+  localparam int REDO_FEED_PTR_W = $clog2(REDO_FEED_DEPTH) + 1;
 
   typedef struct packed {
     logic [LBA_W-1:0]   lba;
@@ -73,6 +81,18 @@ module cfl_alloc_wbuf
     logic [LBA_W-1:0]   lba;
     logic [HSLOT_W-1:0] slot;
   } feed_entry_t;
+
+  typedef struct packed {
+    logic [WBI_W-1:0] wbi;
+    logic             last;
+  } redo_word_t;
+
+  typedef struct packed {
+    logic [WBI_W-1:0]   wbi;
+    logic [LBA_W-1:0]   lba;
+    logic [HSLOT_W-1:0] slot;
+    logic               last;
+  } redo_entry_t;
 
   // Pointers
   logic [PTR_W-1:0] head_r;
@@ -133,8 +153,24 @@ module cfl_alloc_wbuf
   logic [WBI_W-1:0] fetch_wbi_r;
   logic fetch;
   logic feed_take;
+  logic fresh_take;
   alloc_word_t alloc_rdata;
   feed_entry_t feed_head;
+
+  // Re-placement queue and its prefetch
+  logic [PTR_W-1:0] redo_wr_r;
+  logic [PTR_W-1:0] redo_rd_r;
+  logic redo_pop;
+  redo_word_t redo_rdata;
+  logic redo_lookup_valid_r;
+  logic redo_fetch_valid_r;
+  redo_word_t redo_fetch_r;
+  redo_entry_t redo_feed_r[REDO_FEED_DEPTH];
+  logic [REDO_FEED_PTR_W-1:0] redo_feed_wr_r;
+  logic [REDO_FEED_PTR_W-1:0] redo_feed_rd_r;
+  logic [REDO_FEED_PTR_W-1:0] redo_feed_count;
+  redo_entry_t redo_head;
+  logic redo_take;
 
   // Pad by entry
   logic padw_valid_r;
@@ -165,26 +201,69 @@ module cfl_alloc_wbuf
       .WIDTH($bits(alloc_word_t))
   ) u_alloc_ram (
       .i_clk  (i_clk),
-      .i_re   (fetch),
-      .i_raddr(fetch_r[WBI_W-1:0]),
+      .i_re   (fetch || redo_lookup_valid_r),
+      .i_raddr(redo_lookup_valid_r ? redo_rdata.wbi : fetch_r[WBI_W-1:0]),
       .o_rdata(alloc_rdata),
       .i_we   (allocate),
       .i_waddr(head_r[WBI_W-1:0]),
       .i_wdata({i_wba_lba, i_wba_slot})
   );
 
-  // Prefetch entries for the host stream
+  // Prefetch entries for the host stream. An entry placed again reads the
+  // RAM ahead of new entries.
   assign feed_count = feed_wr_r - feed_rd_r;
-  assign fetch = (fetch_r != head_r) && ((32'(feed_count) + 32'(fetch_valid_r)) < FEED_DEPTH);
+  assign fetch = (fetch_r != head_r) && ((32'(feed_count) + 32'(fetch_valid_r)) < FEED_DEPTH) &&
+      !redo_lookup_valid_r;
   assign feed_head = feed_mem_r[feed_rd_r[FEED_PTR_W-2:0]];
-  assign o_feed_valid = feed_count != '0;
-  assign o_feed_wbi = feed_head.wbi;
-  assign o_feed_lba = feed_head.lba;
-  assign o_feed_slot = feed_head.slot;
-  assign feed_take = o_feed_valid && i_feed_ready;
 
-  // A pad request for the entry presented in this cycle is passed on at once
-  assign o_feed_pad = pad_request_r[place_index] || (padw_mark && (padw_wbi_r == place_index));
+  // Queue entries to place again and look up their LBA and slot
+  cfl_ram_1r1w #(
+      .DEPTH(WB_ENTRIES),
+      .WIDTH($bits(redo_word_t))
+  ) u_redo_ram (
+      .i_clk  (i_clk),
+      .i_re   (redo_pop),
+      .i_raddr(redo_rd_r[WBI_W-1:0]),
+      .o_rdata(redo_rdata),
+      .i_we   (i_redo_valid),
+      .i_waddr(redo_wr_r[WBI_W-1:0]),
+      .i_wdata({i_redo_wbi, i_redo_last})
+  );
+
+  assign redo_feed_count = redo_feed_wr_r - redo_feed_rd_r;
+  assign redo_pop = (redo_rd_r != redo_wr_r) && ((32'(redo_feed_count) +
+      32'(redo_lookup_valid_r) + 32'(redo_fetch_valid_r)) < REDO_FEED_DEPTH);
+  assign redo_head = redo_feed_r[redo_feed_rd_r[REDO_FEED_PTR_W-2:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (redo_lookup_valid_r) begin
+      redo_fetch_r <= redo_rdata;
+    end
+    if (redo_fetch_valid_r) begin
+      redo_feed_r[redo_feed_wr_r[REDO_FEED_PTR_W-2:0]] <= '{
+          wbi: redo_fetch_r.wbi,
+          lba: alloc_rdata.lba,
+          slot: alloc_rdata.slot,
+          last: redo_fetch_r.last
+      };
+    end
+  end
+
+  // Present entries placed again ahead of new ones
+  assign o_feed_redo = redo_feed_count != '0;
+  assign o_feed_valid = o_feed_redo || (feed_count != '0);
+  assign o_feed_wbi = o_feed_redo ? redo_head.wbi : feed_head.wbi;
+  assign o_feed_lba = o_feed_redo ? redo_head.lba : feed_head.lba;
+  assign o_feed_slot = o_feed_redo ? redo_head.slot : feed_head.slot;
+  assign feed_take = o_feed_valid && i_feed_ready;
+  assign fresh_take = feed_take && !o_feed_redo;
+  assign redo_take = feed_take && o_feed_redo;
+
+  // A pad request for the entry presented in this cycle is passed on at once.
+  // The last entry of a failed group placed again pads its die group, because
+  // the pad requests that waited on it went to the failed superblock.
+  assign o_feed_pad = o_feed_redo ? redo_head.last :
+      (pad_request_r[place_index] || (padw_mark && (padw_wbi_r == place_index)));
 
   always_ff @(posedge i_clk) begin
     if (fetch_valid_r) begin
@@ -269,7 +348,7 @@ module cfl_alloc_wbuf
 
   always_ff @(posedge i_clk) begin
     if (feed_take) begin
-      tracker_r[feed_head.wbi] <= i_feed_tracker;
+      tracker_r[o_feed_wbi] <= i_feed_tracker;
     end
   end
 
@@ -295,8 +374,8 @@ module cfl_alloc_wbuf
       .i_raddr(ready_rdata),
       .o_rdata(placed_rdata),
       .i_we   (feed_take),
-      .i_waddr(feed_head.wbi),
-      .i_wdata({feed_head.lba, i_feed_ppa})
+      .i_waddr(o_feed_wbi),
+      .i_wdata({o_feed_lba, i_feed_ppa})
   );
 
   // Build CAS requests in a short pipeline with a credit on the output queue
@@ -334,47 +413,59 @@ module cfl_alloc_wbuf
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r           <= '0;
-      tail_r           <= '0;
-      place_r          <= '0;
-      fetch_r          <= '0;
-      committed_r      <= '0;
-      programmed_r     <= '0;
-      freed_r          <= '0;
-      pad_request_r    <= '0;
-      ready_wr_r       <= '0;
-      ready_rd_r       <= '0;
-      lookup_valid_r   <= 1'b0;
-      assemble_valid_r <= 1'b0;
-      cas_wr_r         <= '0;
-      cas_rd_r         <= '0;
-      feed_wr_r        <= '0;
-      feed_rd_r        <= '0;
-      fetch_valid_r    <= 1'b0;
-      padw_valid_r     <= 1'b0;
-      padw_wbi_r       <= '0;
-      answer_valid_r   <= 1'b0;
+      head_r              <= '0;
+      tail_r              <= '0;
+      place_r             <= '0;
+      fetch_r             <= '0;
+      committed_r         <= '0;
+      programmed_r        <= '0;
+      freed_r             <= '0;
+      pad_request_r       <= '0;
+      ready_wr_r          <= '0;
+      ready_rd_r          <= '0;
+      lookup_valid_r      <= 1'b0;
+      assemble_valid_r    <= 1'b0;
+      cas_wr_r            <= '0;
+      cas_rd_r            <= '0;
+      feed_wr_r           <= '0;
+      feed_rd_r           <= '0;
+      fetch_valid_r       <= 1'b0;
+      redo_wr_r           <= '0;
+      redo_rd_r           <= '0;
+      redo_lookup_valid_r <= 1'b0;
+      redo_fetch_valid_r  <= 1'b0;
+      redo_feed_wr_r      <= '0;
+      redo_feed_rd_r      <= '0;
+      padw_valid_r        <= 1'b0;
+      padw_wbi_r          <= '0;
+      answer_valid_r      <= 1'b0;
     end else begin
-      head_r           <= head_r + PTR_W'(allocate);
-      tail_r           <= tail_r + PTR_W'(advance);
-      place_r          <= place_r + PTR_W'(feed_take);
-      fetch_r          <= fetch_r + PTR_W'(fetch);
-      committed_r      <= committed_nxt;
-      programmed_r     <= programmed_nxt;
-      freed_r          <= freed_nxt;
-      pad_request_r    <= pad_request_nxt;
-      ready_wr_r       <= ready_wr_r + PTR_W'(ready_push);
-      ready_rd_r       <= ready_rd_r + PTR_W'(ready_pop);
-      lookup_valid_r   <= ready_pop;
-      assemble_valid_r <= lookup_valid_r;
-      cas_wr_r         <= cas_wr_r + CAS_PTR_W'(assemble_valid_r);
-      cas_rd_r         <= cas_rd_r + CAS_PTR_W'(cas_pop);
-      feed_wr_r        <= feed_wr_r + FEED_PTR_W'(fetch_valid_r);
-      feed_rd_r        <= feed_rd_r + FEED_PTR_W'(feed_take);
-      fetch_valid_r    <= fetch;
-      padw_valid_r     <= i_padw_valid && o_padw_ready;
-      padw_wbi_r       <= i_padw_wbi;
-      answer_valid_r   <= i_answer_valid;
+      head_r              <= head_r + PTR_W'(allocate);
+      tail_r              <= tail_r + PTR_W'(advance);
+      place_r             <= place_r + PTR_W'(fresh_take);
+      fetch_r             <= fetch_r + PTR_W'(fetch);
+      committed_r         <= committed_nxt;
+      programmed_r        <= programmed_nxt;
+      freed_r             <= freed_nxt;
+      pad_request_r       <= pad_request_nxt;
+      ready_wr_r          <= ready_wr_r + PTR_W'(ready_push);
+      ready_rd_r          <= ready_rd_r + PTR_W'(ready_pop);
+      lookup_valid_r      <= ready_pop;
+      assemble_valid_r    <= lookup_valid_r;
+      cas_wr_r            <= cas_wr_r + CAS_PTR_W'(assemble_valid_r);
+      cas_rd_r            <= cas_rd_r + CAS_PTR_W'(cas_pop);
+      feed_wr_r           <= feed_wr_r + FEED_PTR_W'(fetch_valid_r);
+      feed_rd_r           <= feed_rd_r + FEED_PTR_W'(fresh_take);
+      fetch_valid_r       <= fetch;
+      redo_wr_r           <= redo_wr_r + PTR_W'(i_redo_valid);
+      redo_rd_r           <= redo_rd_r + PTR_W'(redo_pop);
+      redo_lookup_valid_r <= redo_pop;
+      redo_fetch_valid_r  <= redo_lookup_valid_r;
+      redo_feed_wr_r      <= redo_feed_wr_r + REDO_FEED_PTR_W'(redo_fetch_valid_r);
+      redo_feed_rd_r      <= redo_feed_rd_r + REDO_FEED_PTR_W'(redo_take);
+      padw_valid_r        <= i_padw_valid && o_padw_ready;
+      padw_wbi_r          <= i_padw_wbi;
+      answer_valid_r      <= i_answer_valid;
     end
   end
 
@@ -382,7 +473,9 @@ module cfl_alloc_wbuf
   logic [PTR_W-1:0] ready_count;
   logic [WBI_W-1:0] commit_distance;
   logic [WBI_W-1:0] programmed_distance;
+  logic [WBI_W-1:0] redo_distance;
   assign ready_count = ready_wr_r - ready_rd_r;
+  assign redo_distance = i_redo_wbi - tail_index;
   assign commit_distance = commit_q_wbi_r - tail_index;
   assign programmed_distance = mark_wbi_r - tail_index;
 
@@ -449,8 +542,21 @@ module cfl_alloc_wbuf
   else $error("cfl_alloc_wbuf: feed queue overflow");
 
   a_feed_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_feed_valid |-> o_feed_wbi == place_index)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_feed_valid && !o_feed_redo |-> o_feed_wbi == place_index)
   else $error("cfl_alloc_wbuf: feed out of allocation order");
+
+  // Entries placed again
+  a_redo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (redo_wr_r - redo_rd_r) <= PTR_W'(WB_ENTRIES) && 32'(redo_feed_count) <= REDO_FEED_DEPTH)
+  else $error("cfl_alloc_wbuf: re-placement queue overflow");
+
+  a_redo_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_redo_valid |-> (32'(redo_distance) < 32'(placed_count)) && !programmed_r[i_redo_wbi] &&
+      !freed_r[i_redo_wbi])
+  else $error("cfl_alloc_wbuf: entry %0d placed again but not placed or already done", i_redo_wbi);
 
   // Handshakes
   a_acas_stable :
@@ -460,11 +566,12 @@ module cfl_alloc_wbuf
   ))
   else $error("cfl_alloc_wbuf: CAS request changed before it was taken");
 
+  // An entry placed again may take over from a new entry that waits
   a_feed_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_feed_valid && !i_feed_ready |=> o_feed_valid && $stable(
+      o_feed_valid && !i_feed_ready |=> o_feed_valid && (o_feed_redo || $stable(
       o_feed_wbi
-  ))
+  )))
   else $error("cfl_alloc_wbuf: feed entry changed before it was taken");
 `endif
 
