@@ -1,0 +1,846 @@
+// GC victim choice and pacing
+module cfl_gc_select
+  import cfl_pkg::*;
+#(
+    parameter int DIES = 8,
+    parameter int PLANES = 4,
+    parameter int PAGES = 1152,
+    parameter int SUPERBLOCKS = 1024,
+    // Every unit takes the whole geometry
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int USER_LBAS = 2 ** 27,
+    parameter int SEG_ENTRIES = 4096,
+    parameter int SEGMENTS = 32768,
+    parameter int MAP_PAGE_UNITS = 4
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    // Victim choice reads the GC thresholds and wear-leveling limits only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic o_sweep_done,
+
+    // Superblock state from the allocator
+    input logic                i_vcount_valid,
+    input logic [    SB_W-1:0] i_vcount_sb,
+    input logic [VCOUNT_W-1:0] i_vcount,
+    input logic                i_sb_closed_valid,
+    input logic [    SB_W-1:0] i_sb_closed_sb,
+    input logic [ECOUNT_W-1:0] i_sb_closed_ecount,
+    input logic                i_sb_retire_valid,
+    input logic [    SB_W-1:0] i_sb_retire_sb,
+    input logic [        17:0] i_sb_retire_end,
+    input logic [        10:0] i_free_count,
+
+    // Pacing
+    input  logic [5:0] i_credit_add,
+    input  logic [1:0] i_credit_sub,
+    output logic       o_gc_hold_host,
+    output logic       o_gc_active,
+
+    // Victim to the engine
+    output logic                o_victim_valid,
+    input  logic                i_victim_ready,
+    output logic [    SB_W-1:0] o_victim_sb,
+    output logic [         1:0] o_victim_kind,
+    output logic [VCOUNT_W-1:0] o_victim_vcount,
+    output logic [        17:0] o_victim_end,
+    input  logic                i_victim_done,
+    input  logic                i_engine_busy,
+    output logic                o_evt_victim
+);
+
+  localparam int SB_AW = $clog2(SUPERBLOCKS);
+  localparam int PAIR_W = SB_AW - 1;
+  localparam int PAIRS = SUPERBLOCKS / 2;
+  localparam int END_W = 18;
+
+  // Superblock size in units, and the data units that exclude summaries
+  localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
+  localparam int SUMMARY_UNITS = (UNITS + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
+  localparam int DATA_UNITS = UNITS - SUMMARY_UNITS;
+
+  // Tree keys carry a leading one for superblocks that are not CLOSED
+  localparam int COUNT_KEY_W = VCOUNT_W + 1;
+  localparam int WEAR_KEY_W = ECOUNT_W + 1;
+
+  // Victim kinds
+  localparam logic [1:0] KIND_GREEDY = 2'd0;
+  localparam logic [1:0] KIND_WEAR = 2'd1;
+  localparam logic [1:0] KIND_RETIRE = 2'd2;
+
+  // Pending walks are found in two steps, a group and then a bit in it
+  localparam int GROUP_BITS = (SB_AW + 1) / 2;
+  localparam int GROUP = 2 ** GROUP_BITS;
+  localparam int GROUPS = SUPERBLOCKS / GROUP;
+  localparam int GROUPS_W = SB_AW - GROUP_BITS;
+
+  // Pacing credit, wide enough for the product of two counts many times over
+  localparam int CREDIT_W = 2 * VCOUNT_W + 4;
+  localparam int DELTA_W = VCOUNT_W + 7;
+  localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
+  localparam logic [END_W-1:0] UNITS_END = END_W'(UNITS);
+
+  if (SUPERBLOCKS < 4 || (2 ** SB_AW) != SUPERBLOCKS) begin : g_bad_superblocks
+    $error("cfl_gc_select needs a power of two of at least 4 superblocks");
+  end
+
+  // Sweep
+  logic sweep_r;
+  logic [PAIR_W-1:0] sweep_index_r;
+
+  // Inputs taken
+  logic count_event;
+  logic close_event;
+  logic retire_event;
+  logic [SB_AW-1:0] count_sb;
+  logic [SB_AW-1:0] close_sb;
+  logic [SB_AW-1:0] retire_sb;
+
+  // CLOSED flags and the running maximum erase count
+  logic [SUPERBLOCKS-1:0] closed_r;
+  logic [ECOUNT_W-1:0] max_ecount_r;
+
+  // Pending walks
+  logic [SUPERBLOCKS-1:0] pending_r;
+  logic [SUPERBLOCKS-1:0] pending_set;
+  logic [SUPERBLOCKS-1:0] pending_clear;
+  logic [SUPERBLOCKS-1:0] ahead;
+  logic [SB_AW-1:0] last_r;
+  logic [SB_AW-1:0] first_ahead;
+  logic [SB_AW-1:0] first_pending;
+  logic [SB_AW-1:0] pick_sb;
+  logic pick_take;
+  logic pick_started_r;
+  logic probe_grant;
+
+  // Walk lane, entry cycle
+  logic lane_valid_r;
+  logic lane_probe_r;
+  logic [SB_AW-1:0] lane_sb_r;
+
+  // Walk lane, mirror read cycle
+  logic walk_valid_r;
+  logic walk_probe_r;
+  logic [SB_AW-1:0] walk_sb_r;
+  logic [SB_AW-1:0] walk_sibling_sb;
+  logic count_forward_r;
+  logic count_forward_bank_r;
+  logic [VCOUNT_W-1:0] count_forward_data_r;
+  logic wear_forward_r;
+  logic wear_forward_bank_r;
+  logic [ECOUNT_W-1:0] wear_forward_data_r;
+  logic [1:0][VCOUNT_W-1:0] count_rdata;
+  logic [1:0][ECOUNT_W-1:0] wear_rdata;
+  logic [1:0][VCOUNT_W-1:0] count_word;
+  logic [1:0][ECOUNT_W-1:0] wear_word;
+  logic [VCOUNT_W-1:0] own_count;
+  logic [VCOUNT_W-1:0] sibling_count;
+  logic [ECOUNT_W-1:0] own_ecount;
+  logic [ECOUNT_W-1:0] sibling_ecount;
+  logic own_closed;
+  logic sibling_closed;
+  logic own_keyed;
+  logic take;
+
+  // Walk lane, tree entry cycle
+  logic key_valid_r;
+  logic [SB_AW-1:0] key_sb_r;
+  logic [COUNT_KEY_W-1:0] count_key_r;
+  logic [COUNT_KEY_W-1:0] count_sibling_key_r;
+  logic [WEAR_KEY_W-1:0] wear_key_r;
+  logic [WEAR_KEY_W-1:0] wear_sibling_key_r;
+
+  // Tree roots
+  logic [COUNT_KEY_W-1:0] count_root_key;
+  logic [SB_AW-1:0] count_root_sb;
+  logic [WEAR_KEY_W-1:0] wear_root_key;
+  logic [SB_AW-1:0] wear_root_sb;
+
+  // Retire queue
+  logic [SB_AW-1:0] retire_wr_r;
+  logic [SB_AW-1:0] retire_rd_r;
+  logic [SB_AW:0] retire_stored_r;
+  logic retire_fetch;
+  logic retire_fetch_r;
+  logic retire_pop;
+  logic retire_head_valid_r;
+  logic [SB_AW-1:0] retire_head_sb_r;
+  logic [END_W-1:0] retire_head_end_r;
+  logic [SB_AW+END_W-1:0] retire_rdata;
+  logic retire_waiting;
+
+  // Victim choice
+  logic gc_active_r;
+  logic gc_active_nxt;
+  logic wear_due_r;
+  logic [SB_AW-1:0] wear_sb_r;
+  logic [ECOUNT_W-1:0] wear_spread;
+  logic [7:0] greedy_count_r;
+  logic choose_idle;
+  logic probe_load;
+  logic [SB_AW-1:0] probe_sb;
+  logic [1:0] probe_kind;
+  logic probe_valid_r;
+  logic [SB_AW-1:0] probe_sb_r;
+  logic [1:0] probe_kind_r;
+
+  // Offer and handover
+  logic offer_valid_r;
+  logic [SB_AW-1:0] offer_sb_r;
+  logic [1:0] offer_kind_r;
+  logic [VCOUNT_W-1:0] offer_vcount_r;
+  logic [END_W-1:0] offer_end_r;
+  logic handover;
+  logic in_progress_r;
+  logic greedy_active_r;
+  logic evt_victim_r;
+
+  // Pacing credit
+  logic [VCOUNT_W-1:0] credit_count_r;
+  logic [VCOUNT_W-1:0] credit_free_r;
+  logic placed_valid_r;
+  logic [5:0] placed_add_r;
+  logic [1:0] placed_sub_r;
+  logic delta_valid_r;
+  logic [DELTA_W-1:0] delta_r;
+  logic [CREDIT_W-1:0] credit_r;
+  logic credit_high;
+  logic credit_low;
+  logic credit_hold;
+  logic hold_r;
+
+  assign o_sweep_done = !sweep_r;
+
+  // Take reports once the sweep has ended
+  assign count_event = i_vcount_valid && !sweep_r;
+  assign close_event = i_sb_closed_valid && !sweep_r;
+  assign retire_event = i_sb_retire_valid && !sweep_r;
+  assign count_sb = i_vcount_sb[SB_AW-1:0];
+  assign close_sb = i_sb_closed_sb[SB_AW-1:0];
+  assign retire_sb = i_sb_retire_sb[SB_AW-1:0];
+
+  // Mark a walk for each count change of a CLOSED superblock and for each
+  // closed report. Repeats before the walk starts need no walk of their own,
+  // because a walk reads the mirror as it is when the walk starts.
+  always_comb begin
+    pending_set = '0;
+    if (count_event && closed_r[count_sb]) begin
+      pending_set[count_sb] = 1'b1;
+    end
+    if (close_event) begin
+      pending_set[close_sb] = 1'b1;
+    end
+  end
+
+  // Find the lowest set bit, first its group and then the bit in the group
+  function automatic logic [SB_AW-1:0] lowest_set(logic [SUPERBLOCKS-1:0] bits);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS_W-1:0] group;
+    logic [GROUP-1:0] word;
+    logic [GROUP_BITS-1:0] offset;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = bits[g*GROUP+:GROUP] != '0;
+    end
+    group = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group = GROUPS_W'(g);
+      end
+    end
+    word   = bits[group*GROUP+:GROUP];
+    offset = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (word[i]) begin
+        offset = GROUP_BITS'(i);
+      end
+    end
+    return {group, offset};
+  endfunction
+
+  // A picked walk leaves its mark one cycle later, when it enters the lane,
+  // so the search skips the superblock picked last in that cycle
+  always_comb begin
+    pending_clear = '0;
+    if (pick_started_r) begin
+      pending_clear[last_r] = 1'b1;
+    end
+  end
+
+  // Take the first pending walk past the last one picked, or else the first
+  // of all, so that every pending walk starts within one pass. Both searches
+  // run side by side.
+  always_comb begin
+    for (int i = 0; i < SUPERBLOCKS; i++) begin
+      ahead[i] = pending_r[i] && (SB_AW'(i) > last_r);
+    end
+  end
+
+  assign first_ahead = lowest_set(ahead);
+  assign first_pending = lowest_set(pending_r & ~pending_clear);
+  assign pick_sb = (ahead != '0) ? first_ahead : first_pending;
+
+  // Give the lane to a victim probe first, then to a pending walk
+  assign probe_grant = !sweep_r && probe_valid_r;
+  assign pick_take = !sweep_r && !probe_valid_r && ((pending_r & ~pending_clear) != '0);
+
+  always_ff @(posedge i_clk) begin
+    lane_sb_r <= probe_valid_r ? probe_sb_r : pick_sb;
+  end
+
+  // Mirror counts and erase counts in even and odd banks, so that a walk
+  // reads its own superblock and the sibling in one cycle
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    cfl_ram_1r1w #(
+        .DEPTH(PAIRS),
+        .WIDTH(VCOUNT_W)
+    ) u_count_ram (
+        .i_clk  (i_clk),
+        .i_re   (lane_valid_r),
+        .i_raddr(lane_sb_r[SB_AW-1:1]),
+        .o_rdata(count_rdata[b]),
+        .i_we   (sweep_r || (count_event && (count_sb[0] == 1'(b)))),
+        .i_waddr(sweep_r ? sweep_index_r : count_sb[SB_AW-1:1]),
+        .i_wdata(sweep_r ? '0 : i_vcount)
+    );
+
+    cfl_ram_1r1w #(
+        .DEPTH(PAIRS),
+        .WIDTH(ECOUNT_W)
+    ) u_wear_ram (
+        .i_clk  (i_clk),
+        .i_re   (lane_valid_r),
+        .i_raddr(lane_sb_r[SB_AW-1:1]),
+        .o_rdata(wear_rdata[b]),
+        .i_we   (sweep_r || (close_event && (close_sb[0] == 1'(b)))),
+        .i_waddr(sweep_r ? sweep_index_r : close_sb[SB_AW-1:1]),
+        .i_wdata(sweep_r ? '0 : i_sb_closed_ecount)
+    );
+  end
+
+  // Hold the writes of the read cycle, which the RAMs do not return
+  always_ff @(posedge i_clk) begin
+    walk_sb_r            <= lane_sb_r;
+    count_forward_r      <= count_event && (count_sb[SB_AW-1:1] == lane_sb_r[SB_AW-1:1]);
+    count_forward_bank_r <= count_sb[0];
+    count_forward_data_r <= i_vcount;
+    wear_forward_r       <= close_event && (close_sb[SB_AW-1:1] == lane_sb_r[SB_AW-1:1]);
+    wear_forward_bank_r  <= close_sb[0];
+    wear_forward_data_r  <= i_sb_closed_ecount;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      count_word[b] = (count_forward_r && (count_forward_bank_r == 1'(b))) ?
+          count_forward_data_r : count_rdata[b];
+      wear_word[b] = (wear_forward_r && (wear_forward_bank_r == 1'(b))) ?
+          wear_forward_data_r : wear_rdata[b];
+    end
+  end
+
+  // Split the pair into the walk's own superblock and its sibling
+  assign walk_sibling_sb = {walk_sb_r[SB_AW-1:1], !walk_sb_r[0]};
+  assign own_count = count_word[walk_sb_r[0]];
+  assign sibling_count = count_word[!walk_sb_r[0]];
+  assign own_ecount = wear_word[walk_sb_r[0]];
+  assign sibling_ecount = wear_word[!walk_sb_r[0]];
+  assign own_closed = closed_r[walk_sb_r];
+  assign sibling_closed = closed_r[walk_sibling_sb];
+
+  // A probe that finds its superblock still eligible takes it as the victim.
+  // The superblock leaves both trees in the probe's own walk.
+  assign take = walk_valid_r && walk_probe_r &&
+      ((probe_kind_r == KIND_RETIRE) || (own_closed && gc_active_nxt));
+  assign own_keyed = own_closed && !take;
+
+  always_ff @(posedge i_clk) begin
+    key_sb_r            <= walk_sb_r;
+    count_key_r         <= own_keyed ? {1'b0, own_count} : '1;
+    count_sibling_key_r <= sibling_closed ? {1'b0, sibling_count} : '1;
+    wear_key_r          <= own_keyed ? {1'b0, own_ecount} : '1;
+    wear_sibling_key_r  <= sibling_closed ? {1'b0, sibling_ecount} : '1;
+  end
+
+  // Valid count of CLOSED superblocks
+  cfl_gc_tree #(
+      .LEAVES(SUPERBLOCKS),
+      .KEY_W (COUNT_KEY_W)
+  ) u_count_tree (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sweep           (sweep_r),
+      .i_sweep_index     (sweep_index_r),
+      .i_walk_valid      (key_valid_r),
+      .i_walk_leaf       (key_sb_r),
+      .i_walk_key        (count_key_r),
+      .i_walk_sibling_key(count_sibling_key_r),
+      .o_root_key        (count_root_key),
+      .o_root_leaf       (count_root_sb)
+  );
+
+  // Erase count of CLOSED superblocks
+  cfl_gc_tree #(
+      .LEAVES(SUPERBLOCKS),
+      .KEY_W (WEAR_KEY_W)
+  ) u_wear_tree (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sweep           (sweep_r),
+      .i_sweep_index     (sweep_index_r),
+      .i_walk_valid      (key_valid_r),
+      .i_walk_leaf       (key_sb_r),
+      .i_walk_key        (wear_key_r),
+      .i_walk_sibling_key(wear_sibling_key_r),
+      .o_root_key        (wear_root_key),
+      .o_root_leaf       (wear_root_sb)
+  );
+
+  // Queue superblocks to retire. Each superblock is reported at most once
+  // before its release, so a queue of every superblock never overflows.
+  assign retire_fetch = (retire_stored_r != '0) && !retire_head_valid_r && !retire_fetch_r;
+  assign retire_pop = take && (probe_kind_r == KIND_RETIRE);
+  assign retire_waiting = (retire_stored_r != '0) || retire_fetch_r;
+
+  cfl_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(SB_AW + END_W)
+  ) u_retire_ram (
+      .i_clk  (i_clk),
+      .i_re   (retire_fetch),
+      .i_raddr(retire_rd_r),
+      .o_rdata(retire_rdata),
+      .i_we   (retire_event),
+      .i_waddr(retire_wr_r),
+      .i_wdata({retire_sb, i_sb_retire_end})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (retire_fetch_r) begin
+      retire_head_sb_r  <= retire_rdata[SB_AW+END_W-1:END_W];
+      retire_head_end_r <= retire_rdata[END_W-1:0];
+    end
+  end
+
+  // Start GC at the start level, stop it at the stop level between victims
+  always_comb begin
+    gc_active_nxt = gc_active_r;
+    if (i_free_count <= 11'(i_cfg.gc_start)) begin
+      gc_active_nxt = 1'b1;
+    end else if ((i_free_count >= 11'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
+      gc_active_nxt = 1'b0;
+    end
+  end
+
+  // Judge the erase-count spread one cycle ahead of the choice
+  assign wear_spread = max_ecount_r - wear_root_key[ECOUNT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    wear_sb_r <= wear_root_sb;
+  end
+
+  // Choose a victim kind. A root can name a superblock that has just left
+  // CLOSED, so the probe checks the flag again and an empty probe starts the
+  // choice over.
+  assign choose_idle = !sweep_r && !in_progress_r && !offer_valid_r && !probe_valid_r &&
+      !lane_probe_r && !walk_probe_r;
+
+  always_comb begin
+    probe_load = 1'b0;
+    probe_sb   = count_root_sb;
+    probe_kind = KIND_GREEDY;
+    if (choose_idle) begin
+      if (retire_head_valid_r) begin
+        probe_load = 1'b1;
+        probe_sb   = retire_head_sb_r;
+        probe_kind = KIND_RETIRE;
+      end else if (!retire_waiting && gc_active_r) begin
+        if (wear_due_r) begin
+          probe_load = 1'b1;
+          probe_sb   = wear_sb_r;
+          probe_kind = KIND_WEAR;
+        end else begin
+          probe_load = !count_root_key[COUNT_KEY_W-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (probe_load) begin
+      probe_sb_r   <= probe_sb;
+      probe_kind_r <= probe_kind;
+    end
+  end
+
+  // Load the offer from the probe, which also reads the current valid count
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      offer_sb_r     <= walk_sb_r;
+      offer_kind_r   <= probe_kind_r;
+      offer_vcount_r <= own_count;
+      offer_end_r    <= (probe_kind_r == KIND_RETIRE) ? retire_head_end_r : UNITS_END;
+    end
+  end
+
+  assign handover = offer_valid_r && i_victim_ready;
+
+  assign o_victim_valid = offer_valid_r;
+  always_comb begin
+    o_victim_sb = '0;
+    o_victim_sb[SB_AW-1:0] = offer_sb_r;
+  end
+
+  assign o_victim_kind = offer_kind_r;
+  assign o_victim_vcount = offer_vcount_r;
+  assign o_victim_end = offer_end_r;
+
+  // Weigh a cycle's placements by the greedy victim's live and free units.
+  // The placement counts are registered first, because they arrive late in
+  // the cycle.
+  always_ff @(posedge i_clk) begin
+    if (handover) begin
+      credit_count_r <= offer_vcount_r;
+      credit_free_r <= (offer_vcount_r < DATA_UNITS_COUNT) ? DATA_UNITS_COUNT - offer_vcount_r : '0;
+    end
+    placed_add_r <= i_credit_add;
+    placed_sub_r <= i_credit_sub;
+    delta_r <= DELTA_W'(credit_count_r * placed_add_r) - DELTA_W'(credit_free_r * placed_sub_r);
+  end
+
+  // Stop the credit once it has passed a quarter of its range in the
+  // direction of the change. A change is far smaller than that quarter, so
+  // the sum never wraps and no carry-out has to be checked.
+  assign credit_high = !credit_r[CREDIT_W-1] && credit_r[CREDIT_W-2];
+  assign credit_low = credit_r[CREDIT_W-1] && !credit_r[CREDIT_W-2];
+  assign credit_hold = delta_r[DELTA_W-1] ? credit_low : credit_high;
+
+  assign o_gc_hold_host = hold_r;
+  assign o_gc_active = gc_active_r;
+  assign o_evt_victim = evt_victim_r;
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r             <= 1'b1;
+      sweep_index_r       <= '0;
+      closed_r            <= '0;
+      max_ecount_r        <= '0;
+      pending_r           <= '0;
+      last_r              <= '0;
+      pick_started_r      <= 1'b0;
+      lane_valid_r        <= 1'b0;
+      lane_probe_r        <= 1'b0;
+      walk_valid_r        <= 1'b0;
+      walk_probe_r        <= 1'b0;
+      key_valid_r         <= 1'b0;
+      retire_wr_r         <= '0;
+      retire_rd_r         <= '0;
+      retire_stored_r     <= '0;
+      retire_fetch_r      <= 1'b0;
+      retire_head_valid_r <= 1'b0;
+      gc_active_r         <= 1'b0;
+      wear_due_r          <= 1'b0;
+      greedy_count_r      <= '0;
+      probe_valid_r       <= 1'b0;
+      offer_valid_r       <= 1'b0;
+      in_progress_r       <= 1'b0;
+      greedy_active_r     <= 1'b0;
+      evt_victim_r        <= 1'b0;
+      placed_valid_r      <= 1'b0;
+      delta_valid_r       <= 1'b0;
+      credit_r            <= '0;
+      hold_r              <= 1'b0;
+    end else begin
+      // Sweep
+      if (sweep_r) begin
+        sweep_index_r <= sweep_index_r + 1'b1;
+        if (sweep_index_r == PAIR_W'(PAIRS - 1)) begin
+          sweep_r <= 1'b0;
+        end
+      end
+
+      // CLOSED flags
+      if (take) begin
+        closed_r[walk_sb_r] <= 1'b0;
+      end
+      if (close_event) begin
+        closed_r[close_sb] <= 1'b1;
+        if (i_sb_closed_ecount > max_ecount_r) begin
+          max_ecount_r <= i_sb_closed_ecount;
+        end
+      end
+
+      // Pending walks
+      pending_r <= (pending_r & ~pending_clear) | pending_set;
+      if (pick_take) begin
+        last_r <= pick_sb;
+      end
+      pick_started_r <= pick_take;
+
+      // Walk lane
+      lane_valid_r <= probe_grant || pick_take;
+      lane_probe_r <= probe_grant;
+      walk_valid_r <= lane_valid_r;
+      walk_probe_r <= lane_valid_r && lane_probe_r;
+      key_valid_r <= walk_valid_r;
+
+      // Retire queue
+      if (retire_event) begin
+        retire_wr_r <= retire_wr_r + 1'b1;
+      end
+      if (retire_fetch) begin
+        retire_rd_r <= retire_rd_r + 1'b1;
+      end
+      retire_stored_r <= retire_stored_r + (SB_AW + 1)'(retire_event) - (SB_AW + 1)'(retire_fetch);
+      retire_fetch_r  <= retire_fetch;
+      if (retire_fetch_r) begin
+        retire_head_valid_r <= 1'b1;
+      end else if (retire_pop) begin
+        retire_head_valid_r <= 1'b0;
+      end
+
+      // Choice
+      if (!sweep_r) begin
+        gc_active_r <= gc_active_nxt;
+      end
+      wear_due_r <= !wear_root_key[WEAR_KEY_W-1] && (wear_spread > i_cfg.wl_limit) &&
+          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > 11'(i_cfg.gc_reserve));
+      if (probe_load) begin
+        probe_valid_r <= 1'b1;
+      end else if (probe_grant) begin
+        probe_valid_r <= 1'b0;
+      end
+
+      // Offer and handover
+      if (take) begin
+        offer_valid_r <= 1'b1;
+      end else if (handover) begin
+        offer_valid_r <= 1'b0;
+      end
+      if (handover) begin
+        in_progress_r   <= 1'b1;
+        greedy_active_r <= offer_kind_r == KIND_GREEDY;
+        if (offer_kind_r == KIND_GREEDY) begin
+          greedy_count_r <= greedy_count_r + 8'(greedy_count_r != '1);
+        end else if (offer_kind_r == KIND_WEAR) begin
+          greedy_count_r <= '0;
+        end
+      end else if (i_victim_done) begin
+        in_progress_r   <= 1'b0;
+        greedy_active_r <= 1'b0;
+      end
+      evt_victim_r   <= handover;
+
+      // Pacing credit, counted only while a greedy victim is in progress
+      placed_valid_r <= greedy_active_r;
+      delta_valid_r  <= placed_valid_r;
+      if (handover || i_victim_done) begin
+        credit_r <= '0;
+      end else if (delta_valid_r && greedy_active_r && !credit_hold) begin
+        credit_r <= credit_r + {{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r};
+      end
+      hold_r <= !credit_r[CREDIT_W-1] && (credit_r != '0) && i_engine_busy;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [VCOUNT_W-1:0] mirror_count_r[SUPERBLOCKS];
+  logic [ECOUNT_W-1:0] mirror_ecount_r[SUPERBLOCKS];
+  logic [COUNT_KEY_W-1:0] mirror_count_key;
+  logic [SB_AW-1:0] mirror_count_sb;
+  logic [WEAR_KEY_W-1:0] mirror_wear_key;
+  logic [SB_AW-1:0] mirror_wear_sb;
+  logic [7:0] idle_cycles_r;
+  logic settled;
+
+  // Mirror the reports in flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < SUPERBLOCKS; i++) begin
+        mirror_count_r[i]  <= '0;
+        mirror_ecount_r[i] <= '0;
+      end
+    end else begin
+      if (count_event) begin
+        mirror_count_r[count_sb] <= i_vcount;
+      end
+      if (close_event) begin
+        mirror_ecount_r[close_sb] <= i_sb_closed_ecount;
+      end
+    end
+  end
+
+  // Find the true minimum of each tree
+  always_comb begin
+    mirror_count_key = '1;
+    mirror_count_sb  = '0;
+    mirror_wear_key  = '1;
+    mirror_wear_sb   = '0;
+    for (int i = 0; i < SUPERBLOCKS; i++) begin
+      if (closed_r[i] && ({1'b0, mirror_count_r[i]} < mirror_count_key)) begin
+        mirror_count_key = {1'b0, mirror_count_r[i]};
+        mirror_count_sb  = SB_AW'(i);
+      end
+      if (closed_r[i] && ({1'b0, mirror_ecount_r[i]} < mirror_wear_key)) begin
+        mirror_wear_key = {1'b0, mirror_ecount_r[i]};
+        mirror_wear_sb  = SB_AW'(i);
+      end
+    end
+  end
+
+  // Count the cycles since the last walk started
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || lane_valid_r) begin
+      idle_cycles_r <= '0;
+    end else if (idle_cycles_r != '1) begin
+      idle_cycles_r <= idle_cycles_r + 1'b1;
+    end
+  end
+
+  // Nothing waits for a walk, and the last walk has reached both roots
+  assign settled = !sweep_r && (pending_r == '0) && !probe_valid_r && !lane_valid_r &&
+      (32'(idle_cycles_r) > SB_AW + 2);
+
+  a_roots_are_minimum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settled |-> (count_root_key == mirror_count_key) && (count_root_sb == mirror_count_sb) &&
+      (wear_root_key == mirror_wear_key) && (wear_root_sb == mirror_wear_sb))
+  else
+    $error(
+        "cfl_gc_select: roots %0d and %0d are not the minimum %0d and %0d",
+        count_root_sb,
+        wear_root_sb,
+        mirror_count_sb,
+        mirror_wear_sb
+    );
+
+  // A walk reads the mirror as the reports up to its entry cycle left it
+  a_walk_reads_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_valid_r |-> (own_count == mirror_count_r[walk_sb_r]) &&
+      (sibling_count == mirror_count_r[walk_sibling_sb]) &&
+      (own_ecount == mirror_ecount_r[walk_sb_r]) &&
+      (sibling_ecount == mirror_ecount_r[walk_sibling_sb]))
+  else $error("cfl_gc_select: walk of superblock %0d read a stale mirror", walk_sb_r);
+
+  // Geometry
+  a_units_fit :
+  assert property (@(posedge i_clk) UNITS < 2 ** END_W)
+  else $error("cfl_gc_select: %0d units per superblock do not fit the end offset", UNITS);
+
+  // Reports
+  a_quiet_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_r |-> !(i_vcount_valid || i_sb_closed_valid || i_sb_retire_valid))
+  else $error("cfl_gc_select: superblock report during the sweep");
+
+  a_reports_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_vcount_valid || (32'(i_vcount_sb) < SUPERBLOCKS)) &&
+      (!i_sb_closed_valid || (32'(i_sb_closed_sb) < SUPERBLOCKS)) &&
+      (!i_sb_retire_valid || (32'(i_sb_retire_sb) < SUPERBLOCKS)))
+  else $error("cfl_gc_select: report names a superblock past the pool");
+
+  a_vcount_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vcount_valid |-> i_vcount <= DATA_UNITS_COUNT)
+  else $error("cfl_gc_select: valid count %0d of superblock %0d too large", i_vcount, i_vcount_sb);
+
+  a_closed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_event |-> !closed_r[close_sb])
+  else $error("cfl_gc_select: superblock %0d reported closed twice", i_sb_closed_sb);
+
+  a_retire_not_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_event |-> !closed_r[retire_sb] && !(close_event && (close_sb == retire_sb)))
+  else $error("cfl_gc_select: superblock %0d to retire is a GC candidate", i_sb_retire_sb);
+
+  a_done_in_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_done |-> in_progress_r)
+  else $error("cfl_gc_select: victim done with no victim in progress");
+
+  // Every pending walk starts within a bound, though a probe may take one
+  // lane cycle in four
+  for (genvar i = 0; i < SUPERBLOCKS; i++) begin : g_pending_age
+    int age_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !pending_r[i] || (pick_take && (pick_sb == SB_AW'(i)))) begin
+        age_r <= 0;
+      end else begin
+        age_r <= age_r + 1;
+      end
+    end
+
+    a_pending_starts :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r < 2 * SUPERBLOCKS + 8)
+    else $error("cfl_gc_select: walk of superblock %0d waits too long", i);
+  end
+
+  // A pending walk leaves its mark only as it enters the lane
+  a_pick_enters_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_take |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
+      pick_sb
+  )))
+  else $error("cfl_gc_select: pending walk dropped");
+
+  // Queues
+  a_retire_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_event |-> 32'(retire_stored_r) + 32'(retire_head_valid_r) + 32'(retire_fetch_r) <
+      SUPERBLOCKS)
+  else $error("cfl_gc_select: retire queue overflow");
+
+  // Victim offer
+  a_victim_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
+      {o_victim_sb, o_victim_kind, o_victim_vcount, o_victim_end}
+  ))
+  else $error("cfl_gc_select: victim offer changed before it was taken");
+
+  a_no_offer_in_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_victim_valid |-> !in_progress_r)
+  else $error("cfl_gc_select: victim offered while one is in progress");
+
+  a_offer_needs_gc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> gc_active_r)
+  else $error("cfl_gc_select: GC victim offered while GC is stopped");
+
+  a_take_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && (probe_kind_r != KIND_RETIRE) |-> own_closed)
+  else $error("cfl_gc_select: superblock %0d taken but not CLOSED", walk_sb_r);
+
+  a_kind_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid |-> o_victim_kind inside {KIND_GREEDY, KIND_WEAR, KIND_RETIRE})
+  else $error("cfl_gc_select: victim of unknown kind");
+
+  a_greedy_vcount :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_victim_vcount <= DATA_UNITS_COUNT)
+  else $error("cfl_gc_select: victim count %0d past the data units", o_victim_vcount);
+
+  // Pacing
+  a_credit_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !greedy_active_r |-> credit_r == '0)
+  else $error("cfl_gc_select: pacing credit moved with no greedy victim in progress");
+
+  a_hold_needs_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host |-> $past(
+      greedy_active_r
+  ))
+  else $error("cfl_gc_select: host held with no greedy victim");
+
+  // Wear leveling
+  a_spread_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
+  else $error("cfl_gc_select: erase-count root above the running maximum");
+`endif
+
+endmodule
