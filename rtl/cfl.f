@@ -23,6 +23,9 @@ rtl/cfl_alloc_prog.sv
 rtl/cfl_alloc_sb.sv
 rtl/cfl_alloc_stream.sv
 rtl/cfl_alloc_wbuf.sv
+rtl/cfl_alloc_mpage.sv
+rtl/cfl_alloc_track.sv
+rtl/cfl_alloc_done.sv
 rtl/cfl_alloc.sv
 rtl/cfl_fsch_dieq.sv
 rtl/cfl_fsch_fifo.sv
@@ -31,5 +34,15 @@ rtl/cfl_fsch_idfree.sv
 rtl/cfl_fsch_mergeq.sv
 rtl/cfl_fsch_optab.sv
 rtl/cfl_fsch.sv
+rtl/cfl_gc_fifo.sv
+rtl/cfl_gc_freelist.sv
+rtl/cfl_gc_bank.sv
+rtl/cfl_gc_check.sv
+rtl/cfl_gc_read.sv
+rtl/cfl_gc_pend.sv
+rtl/cfl_gc_engine.sv
+rtl/cfl_gc_tree.sv
+rtl/cfl_gc_select.sv
+rtl/cfl_gc.sv
 rtl/cfl_csr.sv
 rtl/cfl_top.sv

@@ -36,6 +36,7 @@ module cfl_csr
     input  logic i_sweep_done_map,
     input  logic i_sweep_done_alloc,
     input  logic i_sweep_done_fsch,
+    input  logic i_sweep_done_gc,
     output logic o_block_ready,
 
     // Status
@@ -432,7 +433,8 @@ module cfl_csr
     if (!i_rst_n) begin
       block_ready_r <= 1'b0;
     end else begin
-      block_ready_r <= i_sweep_done_map && i_sweep_done_alloc && i_sweep_done_fsch;
+      block_ready_r <= i_sweep_done_map && i_sweep_done_alloc && i_sweep_done_fsch &&
+          i_sweep_done_gc;
     end
   end
 

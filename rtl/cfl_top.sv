@@ -70,141 +70,192 @@ module cfl_top
 );
 
   // Block state
-  cfg_t                        cfg;
-  logic                        block_ready;
-  logic                        flash_live;
-  logic                        read_only;
-  logic                        map_loss;
-  logic                        clear_map_loss;
-  logic                        sweep_done_map;
-  logic                        sweep_done_alloc;
-  logic                        sweep_done_fsch;
-  logic        [         10:0] free_count;
-  logic        [         10:0] retired_count;
+  cfg_t                          cfg;
+  logic                          block_ready;
+  logic                          flash_live;
+  logic                          read_only;
+  logic                          map_loss;
+  logic                          clear_map_loss;
+  logic                          sweep_done_map;
+  logic                          sweep_done_alloc;
+  logic                          sweep_done_fsch;
+  logic        [           10:0] free_count;
+  logic        [           10:0] retired_count;
 
   // Unit requests and responses
-  logic                        ureq_valid;
-  logic                        ureq_ready;
-  mreq_t                       ureq;
-  logic                        ursp_valid;
-  mrsp_t                       ursp;
-  logic                        wake_valid;
-  logic        [    WBI_W-1:0] wake_wbi;
-  logic                        eleave_valid;
-  logic                        eleave_epoch;
+  logic                          ureq_valid;
+  logic                          ureq_ready;
+  mreq_t                         ureq;
+  logic                          ursp_valid;
+  mrsp_t                         ursp;
+  logic                          wake_valid;
+  logic        [      WBI_W-1:0] wake_wbi;
+  logic                          eleave_valid;
+  logic                          eleave_epoch;
 
   // Write buffer
-  logic                        wba_valid;
-  logic                        wba_ready;
-  logic        [    LBA_W-1:0] wba_lba;
-  logic        [  HSLOT_W-1:0] wba_slot;
-  logic        [      WBI_W:0] wb_head;
-  logic        [      WBI_W:0] wb_tail;
-  logic                        padw_valid;
-  logic                        padw_ready;
-  logic        [    WBI_W-1:0] padw_wbi;
-  logic                        commit_valid;
-  logic        [    WBI_W-1:0] commit_wbi;
+  logic                          wba_valid;
+  logic                          wba_ready;
+  logic        [      LBA_W-1:0] wba_lba;
+  logic        [    HSLOT_W-1:0] wba_slot;
+  logic        [        WBI_W:0] wb_head;
+  logic        [        WBI_W:0] wb_tail;
+  logic                          padw_valid;
+  logic                          padw_ready;
+  logic        [      WBI_W-1:0] padw_wbi;
+  logic                          commit_valid;
+  logic        [      WBI_W-1:0] commit_wbi;
 
   // Commit CAS and valid counts
-  logic                        acas_valid;
-  logic                        acas_ready;
-  cas_req_t                    acas;
-  logic                        acas_rsp_valid;
-  cas_rsp_t                    acas_rsp;
-  logic                        vdelta_valid;
-  logic                        vdelta_ready;
-  vdelta_t                     vdelta;
+  logic                          acas_valid;
+  logic                          acas_ready;
+  cas_req_t                      acas;
+  logic                          acas_rsp_valid;
+  cas_rsp_t                      acas_rsp;
+  logic                          vdelta_valid;
+  logic                          vdelta_ready;
+  vdelta_t                       vdelta;
 
   // Map writeback and padding
-  logic                        wbk_valid;
-  logic                        wbk_ready;
-  wbk_beat_t                   wbk;
-  logic                        wbk_place_valid;
-  wbk_place_t                  wbk_place;
-  logic                        wbk_done_valid;
-  wbk_done_t                   wbk_done;
-  logic                        padp_valid;
-  logic                        padp_ready;
-  ppa_t                        padp;
+  logic                          wbk_valid;
+  logic                          wbk_ready;
+  wbk_beat_t                     wbk;
+  logic                          wbk_place_valid;
+  wbk_place_t                    wbk_place;
+  logic                          wbk_done_valid;
+  wbk_done_t                     wbk_done;
+  logic                          padp_valid;
+  logic                          padp_ready;
+  ppa_t                          padp;
 
   // Flash work
-  logic                        mrd_valid;
-  logic                        mrd_ready;
-  mrd_req_t                    mrd;
-  logic                        mrd_done_valid;
-  mrd_done_t                   mrd_done;
-  logic                        hrd_valid;
-  logic                        hrd_ready;
-  hrd_req_t                    hrd;
-  logic                        hrd_done_valid;
-  hrd_done_t                   hrd_done;
-  logic                        prog_valid;
-  logic                        prog_ready;
-  prog_req_t                   prog;
-  logic                        prog_evt_valid;
-  prog_evt_t                   prog_evt;
-  logic                        erase_valid;
-  logic                        erase_ready;
-  erase_req_t                  erase;
-  logic                        erase_done_valid;
-  erase_done_t                 erase_done;
+  logic                          mrd_valid;
+  logic                          mrd_ready;
+  mrd_req_t                      mrd;
+  logic                          mrd_done_valid;
+  mrd_done_t                     mrd_done;
+  logic                          hrd_valid;
+  logic                          hrd_ready;
+  hrd_req_t                      hrd;
+  logic                          hrd_done_valid;
+  hrd_done_t                     hrd_done;
+  logic                          prog_valid;
+  logic                          prog_ready;
+  prog_req_t                     prog;
+  logic                          prog_evt_valid;
+  prog_evt_t                     prog_evt;
+  logic                          erase_valid;
+  logic                          erase_ready;
+  erase_req_t                    erase;
+  logic                          erase_done_valid;
+  erase_done_t                   erase_done;
 
   // Counter events
-  logic                        evt_busy_tag;
-  logic                        evt_invalid;
-  logic                        evt_integrity;
-  logic                        evt_read_fail;
-  logic                        evt_write_unit;
-  logic                        evt_read_unit;
-  logic                        evt_fallback_disabled;
-  logic                        evt_map_read;
-  logic                        evt_map_writeback;
-  logic                        evt_stale_beat;
-  logic                        evt_prog_host;
-  logic                        evt_prog_map;
-  logic                        evt_prog_summary;
-  logic        [          4:0] evt_prog_pad_units;
-  logic                        evt_erase;
-  logic                        evt_prog_fail;
-  logic                        evt_erase_fail;
-  logic                        evt_retired;
-  logic                        evt_unknown;
-  logic                        evt_stale;
+  logic                          evt_busy_tag;
+  logic                          evt_invalid;
+  logic                          evt_integrity;
+  logic                          evt_read_fail;
+  logic                          evt_write_unit;
+  logic                          evt_read_unit;
+  logic                          evt_fallback_disabled;
+  logic                          evt_map_read;
+  logic                          evt_map_writeback;
+  logic                          evt_stale_beat;
+  logic                          evt_prog_host;
+  logic                          evt_prog_map;
+  logic                          evt_prog_summary;
+  logic        [            4:0] evt_prog_pad_units;
+  logic                          evt_erase;
+  logic                          evt_prog_fail;
+  logic                          evt_erase_fail;
+  logic                          evt_retired;
+  logic                          evt_unknown;
+  logic                          evt_stale;
 
-  // Outputs toward the garbage collector and the host-held map, which are
-  // not instantiated yet
+  // Garbage collector
+  logic                          gcas_valid;
+  cas_req_t                      gcas;
+  logic                          gcas_ready;
+  logic                          gcas_rsp_valid;
+  cas_rsp_t                      gcas_rsp;
+  logic                          gchk_valid;
+  logic        [      LBA_W-1:0] gchk_lba;
+  ppa_t                          gchk_ppa;
+  logic        [  GC_PEND_W-1:0] gchk_id;
+  logic                          gchk_ready;
+  logic                          gchk_rsp_valid;
+  logic        [  GC_PEND_W-1:0] gchk_rsp_id;
+  logic                          gchk_rsp_live;
+  logic                          gmchk_valid;
+  logic        [      SEG_W-1:0] gmchk_segment;
+  ppa_t                          gmchk_ppa;
+  logic                          gmchk_ready;
+  logic                          gmchk_rsp_valid;
+  logic                          gmchk_rsp_live;
+  logic                          gforce_valid;
+  logic                          gforce_ready;
+  logic        [      SEG_W-1:0] gforce_segment;
+  logic                          gsum_valid;
+  logic                          gsum_ready;
+  logic        [     BEAT_W-1:0] gsum_data;
+  logic                          gsum_last;
+  logic        [META_SLOT_W-1:0] gsum_mslot;
+  logic                          eflip_valid;
+  logic                          eflip_ready;
+  logic                          old_epoch_empty;
+  logic                          grd_valid;
+  grd_req_t                      grd;
+  logic                          grd_ready;
+  logic                          grd_done_valid;
+  grd_done_t                     grd_done;
+  logic                          srd_valid;
+  srd_req_t                      srd;
+  logic                          srd_ready;
+  logic                          srd_done_valid;
+  srd_done_t                     srd_done;
+  logic                          sb_closed_valid;
+  logic        [       SB_W-1:0] sb_closed_sb;
+  logic        [   ECOUNT_W-1:0] sb_closed_ecount;
+  logic                          sb_retire_valid;
+  logic        [       SB_W-1:0] sb_retire_sb;
+  logic        [           17:0] sb_retire_end;
+  logic                          vcount_valid;
+  logic        [       SB_W-1:0] vcount_sb;
+  logic        [   VCOUNT_W-1:0] vcount;
+  logic        [            5:0] credit_add;
+  logic        [            1:0] credit_sub;
+  logic                          gc_hold_host;
+  logic                          gc_pad;
+  logic                          reloc_valid;
+  logic                          reloc_ready;
+  reloc_req_t                    reloc;
+  logic                          reloc_evt_valid;
+  reloc_evt_t                    reloc_evt;
+  logic                          release_valid;
+  logic                          release_ready;
+  sb_release_t                   release_sb;
+  logic                          clear_count_valid;
+  logic        [       SB_W-1:0] clear_count_sb;
+  logic                          gc_active;
+  logic                          sweep_done_gc;
+  logic                          evt_prog_gc;
+  logic                          evt_gc_victim;
+  logic                          evt_gc_relocation;
+  logic                          evt_gc_cas_fail;
+  logic                          evt_map_loss_cleared;
+
+  // Outputs toward the host-held map, which is not instantiated yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        gcas_ready;
-  logic                        gcas_rsp_valid;
-  cas_rsp_t                    gcas_rsp;
-  logic                        gchk_ready;
-  logic                        gchk_rsp_valid;
-  logic        [GC_PEND_W-1:0] gchk_rsp_id;
-  logic                        gchk_rsp_live;
-  logic                        gmchk_ready;
-  logic                        gmchk_rsp_valid;
-  logic                        gmchk_rsp_live;
-  logic                        eflip_ready;
-  logic                        old_epoch_empty;
-  logic                        grd_ready;
-  logic                        grd_done_valid;
-  grd_done_t                   grd_done;
-  logic                        sb_closed_valid;
-  logic        [     SB_W-1:0] sb_closed_sb;
-  logic                        vcount_valid;
-  logic        [     SB_W-1:0] vcount_sb;
-  logic        [ VCOUNT_W-1:0] vcount;
-  logic                        dirty_valid;
-  logic        [    LBA_W-1:0] dirty_lba;
-  logic                        xrd_ready;
-  logic                        xrd_rsp_valid;
-  logic        [    LBA_W-1:0] xrd_rsp_lba;
-  l2p_t                        xrd_rsp_entry;
-  logic                        map_epoch;
-  logic                        rotate_valid;
-  logic        [    KEY_W-1:0] stage_key;
-  logic        [  NONCE_W-1:0] stage_nonce;
+  logic                          dirty_valid;
+  logic        [      LBA_W-1:0] dirty_lba;
+  logic                          xrd_ready;
+  logic                          xrd_rsp_valid;
+  logic        [      LBA_W-1:0] xrd_rsp_lba;
+  l2p_t                          xrd_rsp_entry;
+  logic                          map_epoch;
+  logic                          rotate_valid;
+  logic        [      KEY_W-1:0] stage_key;
+  logic        [    NONCE_W-1:0] stage_nonce;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Command intake
@@ -307,26 +358,26 @@ module cfl_top
       .i_min_tdata        (i_min_tdata),
       .i_min_tlast        (i_min_tlast),
       .i_min_tid          (i_min_tid),
-      .i_gcas_valid       (1'b0),
+      .i_gcas_valid       (gcas_valid),
       .o_gcas_ready       (gcas_ready),
-      .i_gcas             ('0),
+      .i_gcas             (gcas),
       .o_gcas_rsp_valid   (gcas_rsp_valid),
       .o_gcas_rsp         (gcas_rsp),
-      .i_gchk_valid       (1'b0),
+      .i_gchk_valid       (gchk_valid),
       .o_gchk_ready       (gchk_ready),
-      .i_gchk_lba         ('0),
-      .i_gchk_ppa         ('0),
-      .i_gchk_id          ('0),
+      .i_gchk_lba         (gchk_lba),
+      .i_gchk_ppa         (gchk_ppa),
+      .i_gchk_id          (gchk_id),
       .o_gchk_rsp_valid   (gchk_rsp_valid),
       .o_gchk_rsp_id      (gchk_rsp_id),
       .o_gchk_rsp_live    (gchk_rsp_live),
-      .i_gmchk_valid      (1'b0),
+      .i_gmchk_valid      (gmchk_valid),
       .o_gmchk_ready      (gmchk_ready),
-      .i_gmchk_segment    ('0),
-      .i_gmchk_ppa        ('0),
+      .i_gmchk_segment    (gmchk_segment),
+      .i_gmchk_ppa        (gmchk_ppa),
       .o_gmchk_rsp_valid  (gmchk_rsp_valid),
       .o_gmchk_rsp_live   (gmchk_rsp_live),
-      .i_eflip_valid      (1'b0),
+      .i_eflip_valid      (eflip_valid),
       .o_eflip_ready      (eflip_ready),
       .o_old_epoch_empty  (old_epoch_empty),
       .o_dirty_valid      (dirty_valid),
@@ -344,7 +395,15 @@ module cfl_top
       .i_clear_map_loss   (clear_map_loss),
       .o_evt_map_read     (evt_map_read),
       .o_evt_map_writeback(evt_map_writeback),
-      .o_evt_stale_beat   (evt_stale_beat)
+      .o_evt_stale_beat   (evt_stale_beat),
+      .i_gforce_valid     (gforce_valid),
+      .o_gforce_ready     (gforce_ready),
+      .i_gforce_segment   (gforce_segment),
+      .o_gsum_valid       (gsum_valid),
+      .i_gsum_ready       (gsum_ready),
+      .o_gsum_data        (gsum_data),
+      .o_gsum_last        (gsum_last),
+      .o_gsum_mslot       (gsum_mslot)
   );
 
   // Superblock allocator
@@ -412,7 +471,8 @@ module cfl_top
       .o_mout_tdata        (o_mout_tdata),
       .o_mout_tlast        (o_mout_tlast),
       .o_mout_tdest        (o_mout_tdest),
-      .i_gc_hold_host      (1'b0),
+      .i_gc_hold_host      (gc_hold_host),
+      .i_gc_pad            (gc_pad),
       .o_sb_closed_valid   (sb_closed_valid),
       .o_sb_closed_sb      (sb_closed_sb),
       .o_vcount_valid      (vcount_valid),
@@ -425,7 +485,24 @@ module cfl_top
       .o_evt_erase         (evt_erase),
       .o_evt_prog_fail     (evt_prog_fail),
       .o_evt_erase_fail    (evt_erase_fail),
-      .o_evt_retired       (evt_retired)
+      .o_evt_retired       (evt_retired),
+      .o_sb_closed_ecount  (sb_closed_ecount),
+      .o_sb_retire_valid   (sb_retire_valid),
+      .o_sb_retire_sb      (sb_retire_sb),
+      .o_sb_retire_end     (sb_retire_end),
+      .o_credit_add        (credit_add),
+      .o_credit_sub        (credit_sub),
+      .i_reloc_valid       (reloc_valid),
+      .o_reloc_ready       (reloc_ready),
+      .i_reloc             (reloc),
+      .o_reloc_evt_valid   (reloc_evt_valid),
+      .o_reloc_evt         (reloc_evt),
+      .i_release_valid     (release_valid),
+      .o_release_ready     (release_ready),
+      .i_release           (release_sb),
+      .i_clear_count_valid (clear_count_valid),
+      .i_clear_count_sb    (clear_count_sb),
+      .o_evt_prog_gc       (evt_prog_gc)
   );
 
   // Flash scheduler
@@ -461,9 +538,9 @@ module cfl_top
       .i_mrd             (mrd),
       .o_mrd_done_valid  (mrd_done_valid),
       .o_mrd_done        (mrd_done),
-      .i_grd_valid       (1'b0),
+      .i_grd_valid       (grd_valid),
       .o_grd_ready       (grd_ready),
-      .i_grd             ('0),
+      .i_grd             (grd),
       .o_grd_done_valid  (grd_done_valid),
       .o_grd_done        (grd_done),
       .i_prog_valid      (prog_valid),
@@ -477,7 +554,99 @@ module cfl_top
       .o_erase_done_valid(erase_done_valid),
       .o_erase_done      (erase_done),
       .o_evt_unknown     (evt_unknown),
-      .o_evt_stale       (evt_stale)
+      .o_evt_stale       (evt_stale),
+      .i_srd_valid       (srd_valid),
+      .o_srd_ready       (srd_ready),
+      .i_srd             (srd),
+      .o_srd_done_valid  (srd_done_valid),
+      .o_srd_done        (srd_done)
+  );
+
+  // Garbage collector
+  cfl_gc #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .USER_LBAS     (USER_LBAS),
+      .SEG_ENTRIES   (SEG_ENTRIES),
+      .SEGMENTS      (SEGMENTS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+  ) u_gc (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cfg                 (cfg),
+      .o_sweep_done          (sweep_done_gc),
+      .i_vcount_valid        (vcount_valid),
+      .i_vcount_sb           (vcount_sb),
+      .i_vcount              (vcount),
+      .i_sb_closed_valid     (sb_closed_valid),
+      .i_sb_closed_sb        (sb_closed_sb),
+      .i_sb_closed_ecount    (sb_closed_ecount),
+      .i_sb_retire_valid     (sb_retire_valid),
+      .i_sb_retire_sb        (sb_retire_sb),
+      .i_sb_retire_end       (sb_retire_end),
+      .i_free_count          (free_count),
+      .i_credit_add          (credit_add),
+      .i_credit_sub          (credit_sub),
+      .o_gc_hold_host        (gc_hold_host),
+      .o_reloc_valid         (reloc_valid),
+      .i_reloc_ready         (reloc_ready),
+      .o_reloc               (reloc),
+      .i_reloc_evt_valid     (reloc_evt_valid),
+      .i_reloc_evt           (reloc_evt),
+      .o_release_valid       (release_valid),
+      .i_release_ready       (release_ready),
+      .o_release             (release_sb),
+      .o_clear_count_valid   (clear_count_valid),
+      .o_clear_count_sb      (clear_count_sb),
+      .o_grd_valid           (grd_valid),
+      .i_grd_ready           (grd_ready),
+      .o_grd                 (grd),
+      .i_grd_done_valid      (grd_done_valid),
+      .i_grd_done            (grd_done),
+      .o_srd_valid           (srd_valid),
+      .i_srd_ready           (srd_ready),
+      .o_srd                 (srd),
+      .i_srd_done_valid      (srd_done_valid),
+      .i_srd_done            (srd_done),
+      .i_gsum_valid          (gsum_valid),
+      .o_gsum_ready          (gsum_ready),
+      .i_gsum_data           (gsum_data),
+      .i_gsum_last           (gsum_last),
+      .i_gsum_mslot          (gsum_mslot),
+      .o_gcas_valid          (gcas_valid),
+      .i_gcas_ready          (gcas_ready),
+      .o_gcas                (gcas),
+      .i_gcas_rsp_valid      (gcas_rsp_valid),
+      .i_gcas_rsp            (gcas_rsp),
+      .o_gchk_valid          (gchk_valid),
+      .i_gchk_ready          (gchk_ready),
+      .o_gchk_lba            (gchk_lba),
+      .o_gchk_ppa            (gchk_ppa),
+      .o_gchk_id             (gchk_id),
+      .i_gchk_rsp_valid      (gchk_rsp_valid),
+      .i_gchk_rsp_id         (gchk_rsp_id),
+      .i_gchk_rsp_live       (gchk_rsp_live),
+      .o_gmchk_valid         (gmchk_valid),
+      .i_gmchk_ready         (gmchk_ready),
+      .o_gmchk_segment       (gmchk_segment),
+      .o_gmchk_ppa           (gmchk_ppa),
+      .i_gmchk_rsp_valid     (gmchk_rsp_valid),
+      .i_gmchk_rsp_live      (gmchk_rsp_live),
+      .o_gforce_valid        (gforce_valid),
+      .i_gforce_ready        (gforce_ready),
+      .o_gforce_segment      (gforce_segment),
+      .o_eflip_valid         (eflip_valid),
+      .i_eflip_ready         (eflip_ready),
+      .i_old_epoch_empty     (old_epoch_empty),
+      .i_map_loss            (map_loss),
+      .o_gc_active           (gc_active),
+      .o_gc_pad              (gc_pad),
+      .o_evt_victim          (evt_gc_victim),
+      .o_evt_relocation      (evt_gc_relocation),
+      .o_evt_cas_fail        (evt_gc_cas_fail),
+      .o_evt_map_loss_cleared(evt_map_loss_cleared)
   );
 
   // Registers and counters
@@ -506,13 +675,14 @@ module cfl_top
       .i_sweep_done_map        (sweep_done_map),
       .i_sweep_done_alloc      (sweep_done_alloc),
       .i_sweep_done_fsch       (sweep_done_fsch),
+      .i_sweep_done_gc         (sweep_done_gc),
       .o_block_ready           (block_ready),
       .i_flash_live            (flash_live),
       .i_read_only             (read_only),
       .i_map_loss              (map_loss),
       .i_free_count            (free_count),
       .i_retired_count         (retired_count),
-      .i_gc_active             (1'b0),
+      .i_gc_active             (gc_active),
       .i_key_state             (2'd0),
       .i_gen_exhausted         (1'b0),
       .i_epoch                 ('0),
@@ -524,7 +694,7 @@ module cfl_top
       .i_evt_host_write_unit   (evt_write_unit),
       .i_evt_host_read_unit    (evt_read_unit),
       .i_evt_prog_host_units   (5'(evt_prog_host)),
-      .i_evt_prog_gc_units     ('0),
+      .i_evt_prog_gc_units     (5'(evt_prog_gc)),
       .i_evt_prog_map_units    (5'(evt_prog_map)),
       .i_evt_prog_summary_units(5'(evt_prog_summary)),
       .i_evt_prog_pad_units    (evt_prog_pad_units),
@@ -535,9 +705,9 @@ module cfl_top
       .i_evt_fallback_oob      (1'b0),
       .i_evt_fallback_type     (1'b0),
       .i_evt_fallback_disabled (evt_fallback_disabled),
-      .i_evt_gc_victim         (1'b0),
-      .i_evt_gc_relocation     (1'b0),
-      .i_evt_gc_cas_fail       (1'b0),
+      .i_evt_gc_victim         (evt_gc_victim),
+      .i_evt_gc_relocation     (evt_gc_relocation),
+      .i_evt_gc_cas_fail       (evt_gc_cas_fail),
       .i_evt_program_fail      (evt_prog_fail),
       .i_evt_erase_fail        (evt_erase_fail),
       .i_evt_read_fail         (evt_read_fail),
@@ -547,7 +717,7 @@ module cfl_top
       .i_evt_stale_beat        (evt_stale_beat),
       .i_evt_busy_tag          (evt_busy_tag),
       .i_evt_integrity         (evt_integrity),
-      .i_evt_map_loss_cleared  (1'b0),
+      .i_evt_map_loss_cleared  (evt_map_loss_cleared),
       .i_evt_map_read          (evt_map_read),
       .i_evt_map_writeback     (evt_map_writeback),
       .i_evt_invalid           (evt_invalid)
