@@ -397,7 +397,10 @@ Word          Content
 ============= ================================================================
 
 A map read's page arrives on the metadata in stream, ``i_min_tid`` naming the
-slot, all of it before the read's completion. Beats for a slot that has no
+slot, all of it before the read's completion. Pages of different slots may
+interleave their beats. Beats of slots 20 and 21 (summary reads of the
+garbage collector) are forwarded to ``cfl_gc`` through a two-beat buffer,
+and ``o_min_tready`` is low for such a beat while that buffer is full. Beats for a slot that has no
 map read outstanding are dropped and counted as stale. A read that completes
 without failure but with beats missing is treated as a failed map read.
 
@@ -617,8 +620,10 @@ use the stream's own metadata slot. The host stream never takes one while the
 pool holds ``GC_RESERVE`` or fewer superblocks, which only the GC and cold
 streams may use.
 
-A superblock is CLOSED once it is full and every unit placed in it has been
-programmed and, for host and GC data, has had its CAS answered. Only CLOSED
+A superblock is CLOSED once every offset of it is placed, every die group
+of it has been programmed without failure, and every host unit programmed in
+it has had its commit CAS answered. Relocation CASes and directory updates
+are not waited for, because ``cfl_gc`` answers for its own. Only CLOSED
 superblocks are GC candidates. Each superblock has an 18-bit valid count,
 equal to the number of L2P entries that point into it plus ``MAP_PAGE_UNITS``
 for every directory entry that points into it.
@@ -664,11 +669,15 @@ taken since the last wear-leveling move and the pool is above
 (lowest index on a tie).
 
 Pacing runs on a placement credit. When a greedy victim is chosen with V
-live units of U data positions, every unit placed in any stream that is not
-a relocation (host data, map page, summary, pad) adds V to the credit, and
-every relocation removes ``U - V``. Host placement waits while the credit is
-positive and GC has work. A wear-leveling victim adds nothing to the
-credit. Map writebacks, summaries and pads are never held by the credit.
+live units of U data positions, the credit is cleared, and then every unit
+placed in any stream that is not a relocation (host data, map page,
+summary, pad) adds V to the credit, and every relocation removes ``U - V``.
+Host placement waits while the credit is positive and GC has work. A
+wear-leveling or retire victim adds nothing to the credit. Map writebacks,
+summaries, pads and host units placed again after a failure are never held
+by the credit. The wear-leveling spread is strict (maximum minus minimum
+erase count above ``WL_LIMIT``), and the greedy victims since the last
+wear-leveling move are counted up to 255.
 
 A relocation commits by CAS(LBA, old PPA -> new PPA) after its program is
 done. A failed CAS means the host overwrote the LBA, and the copy is dead.
@@ -813,8 +822,33 @@ programmed in it has had its CAS answered, and ``cfl_gc`` takes it ahead of
 any other victim and walks it by reading every programmed die group and
 checking each unit's OOB instead of its summaries.
 
-``cfl_gc`` asks for the die groups of the relocations and forced writebacks
-that it waits on to be padded, because nothing else may fill them.
+``cfl_gc`` asks for the open die groups of the GC and cold streams to be
+padded once the victim can move on only when its relocations are
+programmed: its reads wait for GC slots that only programs free, or nothing
+is left to read or check. The map pads the die group of a placed forced
+copy itself once no further force is pending.
+
+A forced writeback is applied in stage A. It is dropped if a writeback of
+its segment is in flight, because that writeback moves the directory entry.
+Otherwise it joins the segment's MSHR, copies the resident slot, or loads
+the segment as a miss with the force as its first waiter. A copy takes a
+writeback table entry and leaves the slot resident and clean, and a later
+write marks it dirty again. A force never changes the recency order, and a
+slot whose copy is in flight is never a victim until its directory update.
+At most four forces and forced copies are outstanding together.
+
+Every relocation gets exactly one PLACED, then one TAKEN, then one DONE. A
+DONE with a failure comes only after every issued program of the failed
+superblock has finished, and nothing more comes for that tag until it is
+relocated again. Answers of GC checks (``gchk``) may come back out of order
+and carry their ID. Answers of map-page checks (``gmchk``) come back in
+request order. A summary read is queued in its die's GC read class, ahead of
+GC data reads, and is never merged. It leaves as one READ beat whose
+``unit_mask`` holds its unit, into slot ``{POOL_META, mslot * 4}``. A
+summary read that fails or misses beats is replaced by a walk of its group by
+OOB. A unit that cannot be read during such a walk is counted dead because
+its LBA is unknown, and the victim's leftover count is then cleared as under
+map loss.
 
 A failed map page program never reaches ``cfl_map``: ``cfl_alloc`` places the
 page again from its metadata slot and sends a new placement, and the map
