@@ -904,7 +904,7 @@ writeback table entries:
 * an MSHR exists for the segment: the request is appended to that MSHR's
   waiter list,
 * the segment is resident and no MSHR exists: hit, the request proceeds,
-* otherwise a miss: a free MSHR is allocated, with a victim slot chosen by
+* otherwise a miss: the lowest-numbered free MSHR is allocated, with a victim slot chosen by
   the replacement rule, and the request is its first waiter. A dirty victim
   takes a writeback table entry in the same cycle, so a later miss to the
   evicted segment finds it there. With no free MSHR, no free waiter entry,

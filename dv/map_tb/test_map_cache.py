@@ -4,7 +4,7 @@ import cocotb
 
 from map_directed import Sequencer, bench_for
 from map_env import UnitRequest
-from map_ports import UNMAPPED, buffered, entry_value, mapped, show_entry
+from map_ports import MSLOT_MSHR_BASE, UNMAPPED, buffered, entry_value, mapped, show_entry
 from tb.traffic import timeout_ns
 
 MAX_CYCLES = 200_000
@@ -302,6 +302,11 @@ async def mshrs_and_waiters_full(dut):
     bench.hold_reads = True
     held = [bench.lookup_nowait(segment_lba(bench, segment, 5)) for segment in outside]
     await bench.wait_for(lambda: len(bench.map_reads) == len(outside), "eight held map reads")
+
+    # Every MSHR was free, so the misses took them lowest first (Map pipeline)
+    slots = [mslot for _, _, mslot in bench.map_read_log[-len(outside):]]
+    if slots != list(range(MSLOT_MSHR_BASE, MSLOT_MSHR_BASE + len(outside))):
+        bench.fail(f"held misses went to metadata slots {slots}, not to the MSHRs lowest first")
     ninth = bench.lookup_nowait(segment_lba(bench, victims[0], 5), "ninth miss")
     await bench.cycles(600)
     if ninth.done.is_set():

@@ -46,7 +46,9 @@ run_row() {
       *) verdict=build-error ;;
     esac
   fi
-  if [[ $verdict == survived && -n $waiver ]]; then
+  if [[ $verdict == survived && $waiver == "proved equivalent"* ]]; then
+    verdict="survived, $waiver"
+  elif [[ $verdict == survived && -n $waiver ]]; then
     verdict="survived, waived: $waiver"
   fi
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$((SECONDS - start))" > "$dir/verdict.tsv"
@@ -83,7 +85,8 @@ for id in "${ids[@]}"; do
     printf '%s\tno verdict\t0\n' "$id" >> "$out/results.tsv"
     verdict="no verdict"
   fi
-  [[ $verdict == killed || $verdict == "survived, waived:"* ]] || bad=$((bad + 1))
+  [[ $verdict == killed || $verdict == "survived, waived:"* || $verdict == "survived, proved equivalent"* ]] ||
+    bad=$((bad + 1))
 done
 echo "${#ids[@]} mutants, $((${#ids[@]} - bad)) killed or waived, $bad not"
 [[ $bad -eq 0 ]]
