@@ -168,7 +168,7 @@ $(MODELS:%=model-%): model-%:
 # Mutants
 
 UNITS ?=
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
 
 mutants:
 	bash dv/mutants/run.sh $(UNITS)

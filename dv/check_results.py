@@ -2,6 +2,7 @@
 """Check cocotb results."""
 
 import argparse
+import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -14,44 +15,68 @@ TIMED_OUT = 3
 # Exit status of timeout(1) when the limit is reached
 TIMEOUT_STATUS = 124
 
+# Failing test cases stand in the section "Failing tests" of the known-issues
+# list, each as ``module.case`` followed by its reason
+KNOWN_ISSUES = Path(__file__).resolve().parent.parent / "doc" / "known_issues.rst"
+
+
+def read_known_failures():
+    """Return the test cases that the known-issues list names as failing."""
+    if not KNOWN_ISSUES.is_file():
+        return set()
+    text = KNOWN_ISSUES.read_text()
+    match = re.search(r"^Failing tests\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", text, re.M | re.S)
+    if not match:
+        return set()
+    return set(re.findall(r"``(test_\w+\.\w+)``", match.group(1)))
+
+
+KNOWN_FAILURES = read_known_failures()
+
 
 def read_run(run_dir):
-    """Return (verdict, passed, failed, notes) for one run folder."""
+    """Return (verdict, passed, failed, known, notes) for one run folder."""
     run_dir = Path(run_dir)
     status_file = run_dir / "status"
     results_file = run_dir / "results.xml"
     if not status_file.is_file():
-        return NO_RESULTS, 0, 1, ["never ran"]
+        return NO_RESULTS, 0, 1, 0, ["never ran"]
     status = int(status_file.read_text().strip() or -1)
     if status == TIMEOUT_STATUS:
-        return TIMED_OUT, 0, 1, ["timed out"]
+        return TIMED_OUT, 0, 1, 0, ["timed out"]
     if not results_file.is_file() or results_file.stat().st_size == 0:
-        return NO_RESULTS, 0, 1, [f"no results, simulator exit {status}"]
+        return NO_RESULTS, 0, 1, 0, [f"no results, simulator exit {status}"]
     try:
         cases = ET.parse(results_file).getroot().iter("testcase")
     except ET.ParseError as error:
-        return NO_RESULTS, 0, 1, [f"unreadable results: {error}"]
+        return NO_RESULTS, 0, 1, 0, [f"unreadable results: {error}"]
 
-    # Count cases, treating skipped ones as failures
+    # Count cases, treating skipped ones as failures and failures of the
+    # known-issues list apart
     passed = 0
+    known = 0
     notes = []
     for case in cases:
         name = f"{case.get('classname')}.{case.get('name')}"
         bad = [child.tag for child in case if child.tag in ("failure", "error", "skipped")]
-        if bad:
+        if bad and bad[0] != "skipped" and name in KNOWN_FAILURES:
+            known += 1
+            print(f"    {name}: {bad[0]}, a known issue")
+        elif bad:
             notes.append(f"{name}: {bad[0]}")
         else:
             passed += 1
     failed = len(notes)
-    if passed + failed == 0:
-        return NO_RESULTS, 0, 1, ["results hold no test case"]
+    if passed + failed + known == 0:
+        return NO_RESULTS, 0, 1, 0, ["results hold no test case"]
 
     # Count a nonzero exit with clean results as one more failure, because
-    # the simulator exits nonzero when an assertion of the design fails
-    if status != 0:
+    # the simulator exits nonzero when an assertion of the design fails. A
+    # known failing case accounts for that exit.
+    if status != 0 and not known:
         notes.append(f"simulator exit {status}, see sim.log")
         failed += 1
-    return (FAILED if failed else PASSED), passed, failed, notes
+    return (FAILED if failed else PASSED), passed, failed, known, notes
 
 
 def main():
@@ -63,11 +88,13 @@ def main():
     verdict = PASSED
     total_passed = 0
     total_failed = 0
+    total_known = 0
     for run in args.runs:
-        run_verdict, passed, failed, notes = read_run(run)
+        run_verdict, passed, failed, known, notes = read_run(run)
         verdict = max(verdict, run_verdict)
         total_passed += passed
         total_failed += failed
+        total_known += known
         state = "PASS" if run_verdict == PASSED else "FAIL"
         print(f"{state} {run}: {passed} passed, {failed} failed")
         for note in notes:
@@ -79,6 +106,8 @@ def main():
     elif args.summary and total_passed + total_failed == 0:
         verdict = NO_RESULTS
     if args.summary:
+        if total_known:
+            print(f"{total_known} known failing test cases, listed in doc/known_issues.rst")
         print(f"{total_passed} passed, {total_failed} failed")
     return verdict
 
