@@ -825,8 +825,11 @@ checking each unit's OOB instead of its summaries.
 ``cfl_gc`` asks for the open die groups of the GC and cold streams to be
 padded once the victim can move on only when its relocations are
 programmed: its reads wait for GC slots that only programs free, or nothing
-is left to read or check. The map pads the die group of a placed forced
-copy itself once no further force is pending.
+is left to read or check. A read that waits for GC slots asks for
+the pad only once no unit of the victim is still being read, checked or
+handed to ``cfl_alloc``, because those units may still fill the group. The
+map pads the die group of a placed forced copy itself once no further force
+is pending.
 
 A forced writeback is applied in stage A. It is dropped if a writeback of
 its segment is in flight, because that writeback moves the directory entry.

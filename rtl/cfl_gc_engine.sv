@@ -238,6 +238,7 @@ module cfl_gc_engine
   logic read_slot_wait;
   logic read_drained;
   logic pend_idle;
+  logic pend_reloc_idle;
 
   // Convert a unit offset to its PPA
   function automatic ppa_t offset_ppa(input logic [SB_W-1:0] sb, input logic [OFFSET_W-1:0] offset);
@@ -608,6 +609,7 @@ module cfl_gc_engine
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .o_idle           (pend_idle),
+      .o_reloc_idle     (pend_reloc_idle),
       .i_cold           (kind_r == KIND_WEAR),
       .i_alloc_valid    (alloc_valid),
       .o_alloc_ready    (alloc_ready),
@@ -735,7 +737,7 @@ module cfl_gc_engine
     if (!i_rst_n) begin
       o_gc_pad <= 1'b0;
     end else begin
-      o_gc_pad <= (state_r == V_RUN) && (read_slot_wait || (read_drained &&
+      o_gc_pad <= (state_r == V_RUN) && pend_reloc_idle && (read_slot_wait || (read_drained &&
           (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS)) &&
           range_empty && !gen_valid_r && !srd_valid_r && check_idle));
     end

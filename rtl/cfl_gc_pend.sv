@@ -5,6 +5,7 @@ module cfl_gc_pend
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_idle,
+    output logic o_reloc_idle,
     input  logic i_cold,
 
     // Tags for live units
@@ -442,6 +443,9 @@ module cfl_gc_pend
 
   assign o_idle = tag_all && relq_empty && lost_empty && doneq_empty && !rd_valid_r &&
       reloc_empty && cas_empty && reread_empty && !slot_free_valid_r;
+
+  // Report that no read unit is on its way to the allocator
+  assign o_reloc_idle = relq_empty && reloc_empty && !(rd_valid_r && (rd_op_r == OP_RELOC));
 
 `ifndef SYNTHESIS
   // Shadow each tag through the allocator and the map

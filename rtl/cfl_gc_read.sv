@@ -526,9 +526,13 @@ module cfl_gc_read
       done_empty && grd_empty && wchk_empty && wmap_empty;
 
   // Report reads held for slots, and a read side left holding only slots
-  // whose units wait for their programs
+  // whose units wait for their programs. A read held for slots reports only
+  // once no unit is still being read or checked, because those units may yet
+  // fill the open die group, and a pad asked for earlier stays asserted and
+  // pads every group that the following relocations start.
   assign o_slot_wait = (slot_busy_r != '0) && (request == REQ_NONE) &&
-      ((page_valid_r && (page_todo_r == '0)) || i_walk_valid || i_reread_valid);
+      ((page_valid_r && (page_todo_r == '0)) || i_walk_valid || i_reread_valid) &&
+      (rid_busy_r == '0) && live_empty && done_empty && wchk_empty && wmap_empty;
   assign o_drained = (slot_busy_r != '0) && (rid_busy_r == '0) && !page_valid_r && live_empty &&
       done_empty && grd_empty && wchk_empty && wmap_empty;
 
