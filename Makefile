@@ -65,6 +65,11 @@ map_SOURCES ?= $(SOURCES) $(wildcard $(map_DIR)/*.sv)
 map_PARAMS ?= $(PARAMS_test)
 
 SIMS ?= $(SIM) verilator
+
+# The long garbage-collection tests run on the first simulator only, because
+# Verilator runs them several times slower
+FIRST_SIM_ONLY ?= test_gc_% test_write_target
+sims_of = $(if $(filter $(FIRST_SIM_ONLY),$(1)),$(firstword $(SIMS)),$(SIMS))
 TESTS ?= $(top_MODULES) $(map_MODULES)
 SEED ?= 1
 TEST_TIMEOUT ?= 3600
@@ -72,7 +77,7 @@ TEST_TIMEOUT ?= 3600
 # A module takes SEED_<module> if set, else SEED
 seed_of = $(or $(SEED_$(1)),$(SEED))
 bench_of = $(firstword $(foreach bench,$(BENCHES),$(if $(filter $(1),$($(bench)_MODULES)),$(bench))))
-run_dirs = $(foreach module,$(1),$(foreach sim,$(SIMS),$(BUILD)/$(sim)/$(call bench_of,$(module))/$(module)))
+run_dirs = $(foreach module,$(1),$(foreach sim,$(call sims_of,$(module)),$(BUILD)/$(sim)/$(call bench_of,$(module))/$(module)))
 
 # Query cocotb once, on first use
 COCOTB_CONFIG := $(PYTHON) -m cocotb_tools.config
@@ -100,7 +105,7 @@ endef
 # Targets of one module: $(1) bench, $(2) module
 define module_rules
 .PHONY: $(2) run-$(SIM)-$(2) run-verilator-$(2)
-$(2): $(SIMS:%=run-%-$(2))
+$(2): $(foreach sim,$(call sims_of,$(2)),run-$(sim)-$(2))
 
 run-$(SIM)-$(2):
 	$$(call run_cocotb,$(1),$(2),$(SIM),$$(call sim_command,$$($(1)_SOURCES) $$(addprefix -G,$$($(1)_PARAMS)),$$($(1)_TOPLEVEL),$$(call seed_of,$(2)),$$($(1)_DUT)))
