@@ -65,6 +65,9 @@ class Expectation:
     writes: list = None
     dropped: bool = False
     durable: list = field(default_factory=list)
+    alternatives: tuple = ()
+    undo: dict = None
+    records: list = field(default_factory=list)
 
 
 class ModelError(AssertionError):
@@ -87,6 +90,11 @@ class FtlModel:
         self.counters = dict.fromkeys(COUNTERS, 0)
         self.unflushed = {}
         self.faulty = {}
+        self.lost = set()
+        self.uncertain = {}
+        self.uncertain_pending = {}
+        self.history = {}
+        self.transition = False
 
     # Legality at acceptance
 
@@ -125,23 +133,31 @@ class FtlModel:
             self.counters["INVALID_COMMANDS"] += 1
             return Expectation(status=ST_INVALID)
         lbas = range(cmd.lba, cmd.lba + cmd.len)
-        if cmd.op == HOP_WRITE:
+        if cmd.op in (HOP_WRITE, HOP_UNMAP):
             if self.read_only:
                 return Expectation(status=ST_READ_ONLY)
-            if signatures is None or len(signatures) != cmd.len:
+            if cmd.op == HOP_WRITE and (signatures is None or len(signatures) != cmd.len):
                 raise ModelError(f"WRITE of {cmd.len} units needs one signature a unit")
-            for lba, signature in zip(lbas, signatures):
-                if signature[1] != lba:
-                    raise ModelError(f"signature {signature} does not name LBA {lba}")
-                self.data[lba] = signature
-            self.counters["HOST_WRITE_UNITS"] += cmd.len
-            return Expectation(status=ST_OK, writes=list(signatures))
-        if cmd.op == HOP_UNMAP:
-            if self.read_only:
-                return Expectation(status=ST_READ_ONLY)
-            for lba in lbas:
-                self.data.pop(lba, None)
-            return Expectation(status=ST_OK)
+            contents = signatures if cmd.op == HOP_WRITE else [None] * cmd.len
+            expectation = Expectation(status=ST_OK)
+
+            # While the block may turn read-only, either outcome is right
+            if self.transition:
+                expectation.alternatives = (ST_READ_ONLY,)
+                expectation.undo = {}
+            for lba, content in zip(lbas, contents):
+                if content is not None and content[1] != lba:
+                    raise ModelError(f"signature {content} does not name LBA {lba}")
+                if expectation.undo is not None:
+                    expectation.undo[lba] = True
+                    self.uncertain[lba] = self.uncertain.get(lba, frozenset()) | {
+                        self.expected_read(lba), content or ZERO}
+                    self.uncertain_pending[lba] = self.uncertain_pending.get(lba, 0) + 1
+                expectation.records.append(self._store(lba, content, cycle))
+            if cmd.op == HOP_WRITE:
+                self.counters["HOST_WRITE_UNITS"] += cmd.len
+                expectation.writes = list(signatures)
+            return expectation
         if cmd.op in (HOP_READ, HOP_HMREAD):
             if cmd.op == HOP_HMREAD:
                 if not geometry.host_map_en:
@@ -156,7 +172,13 @@ class FtlModel:
             for lba in lbas:
                 content = self.data.get(lba, ZERO)
                 fault = self.faulty.get(lba)
-                if fault is not None and fault[1] == content:
+                if lba in self.uncertain:
+                    reads.append(self.uncertain[lba])
+                elif lba in self.lost:
+                    reads.append(None)
+                    if status == ST_OK:
+                        status = ST_MEDIA_ERROR
+                elif fault is not None and fault[1] == content:
                     reads.append(None)
                     if fault[0] == ST_INTEGRITY:
                         self.counters["INTEGRITY_ERRORS"] += 1
@@ -181,15 +203,75 @@ class FtlModel:
             return Expectation(status=ST_OK)
         raise ModelError(f"unhandled op {cmd.op}")
 
-    def respond(self, tag, cycle):
+    def _store(self, lba, content, cycle):
+        """Apply one WRITE (content) or UNMAP (None) unit at acceptance."""
+        if content is None:
+            self.data.pop(lba, None)
+        else:
+            self.data[lba] = content
+        self.lost.discard(lba)
+        record = [content, cycle, None]
+        self.history.setdefault(lba, []).append(record)
+        return record
+
+    def respond(self, tag, cycle, status=None):
         """The response of a tag was taken. Returns (command, expectation)."""
         if tag not in self.tags:
             raise ModelError(f"response for tag {tag}, which has no command in flight")
         cmd, expectation = self.tags.pop(tag)
-        if cmd.op == HOP_WRITE and expectation.status == ST_OK:
+        if cmd.op in (HOP_WRITE, HOP_UNMAP) and expectation.status == ST_OK:
+            refused = status == ST_READ_ONLY and ST_READ_ONLY in expectation.alternatives
+            if refused:
+                self._undo(cmd, expectation)
+            else:
+                for record in expectation.records:
+                    record[2] = cycle
+            for lba in expectation.undo or ():
+                self.uncertain_pending[lba] -= 1
+                if not self.uncertain_pending[lba]:
+                    del self.uncertain_pending[lba]
+                    self.uncertain.pop(lba, None)
+            if refused:
+                return cmd, expectation
+        if cmd.op == HOP_WRITE and expectation.status == ST_OK and expectation.writes:
             for signature in expectation.writes:
                 self.unflushed[signature] = cycle
         return cmd, expectation
+
+    def _undo(self, cmd, expectation):
+        """A WRITE or UNMAP of the read-only transition was refused.
+
+        Read-only mode is sticky, so every later refused command is undone the same way,
+        and each LBA ends at its newest record that was not refused.
+        """
+        for record in expectation.records:
+            lba = cmd.lba + expectation.records.index(record)
+            self.history[lba].remove(record)
+            remaining = self.history[lba]
+            content = remaining[-1][0] if remaining else None
+            if content is None:
+                self.data.pop(lba, None)
+            else:
+                self.data[lba] = content
+        if cmd.op == HOP_WRITE:
+            self.counters["HOST_WRITE_UNITS"] -= cmd.len
+
+    def mark_lost(self, lbas):
+        """The map entries of these LBAs became LOST."""
+        for lba in lbas:
+            self.data.pop(lba, None)
+            self.faulty.pop(lba, None)
+            self.lost.add(lba)
+
+    def successor(self, content):
+        """(accepted, responded) of the write or unmap that replaced content, or None."""
+        records = self.history.get(content[1], [])
+        for index, record in enumerate(records):
+            if record[0] == content:
+                if index + 1 < len(records):
+                    return records[index + 1][1], records[index + 1][2]
+                return None
+        raise ModelError(f"content {content} was never written")
 
     def flushed(self, signatures):
         for signature in signatures:

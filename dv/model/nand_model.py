@@ -23,6 +23,13 @@ PROGRAM_CYCLES = 684_000
 ERASE_CYCLES = 5_400_000
 TRANSFER_CYCLES_PER_PLANE = 8_844
 
+DIE_TIME_KINDS = ("program", "read", "erase")
+
+# Programs of a failed superblock that the block had queued may still leave this long
+# after the failure is reported
+PROGRAM_DRAIN_CYCLES = 2_000
+SUMMARY_READ_SLOTS = (20, 21)
+
 
 @dataclass
 class Timing:
@@ -62,6 +69,8 @@ class FlashOp:
     finished: bool = False
     fail: int = 0
     taken_contents: list = None
+    kind_name: str = None
+    summary: tuple = None
 
     def name(self):
         return f"{FOP_NAMES[self.op]} id={self.id} die={self.die}"
@@ -105,8 +114,19 @@ class NandModel:
         self.durable = {}
         self.erase_progress = {}
         self.counts = {"host": 0, "gc": 0, "map": 0, "summary": 0, "pad": 0, "erases": 0,
-                       "map_reads": 0, "programs": 0, "reads": 0, "zeros": 0,
-                       "program_fails": 0, "erase_fails": 0, "read_fails": 0}
+                       "map_reads": 0, "summary_reads": 0, "gc_reads": 0, "host_reads": 0,
+                       "programs": 0, "reads": 0, "zeros": 0, "program_fails": 0,
+                       "erase_fails": 0, "read_fails": 0, "victim_erases": 0}
+        self.die_busy = [dict.fromkeys(DIE_TIME_KINDS, 0) for _ in range(geometry.dies)]
+        self.failed_program_sbs = {}
+        self.failed_erase_sbs = {}
+        self.erase_round = {}
+        self.erase_counts = [0] * geometry.superblocks
+        self.relocations = []
+        self.host_read_records = set()
+        self.failed_page_reads = []
+        self.late_programs = []
+        self.content_log = {}
         self.on_descriptor = []
         self.on_final = []
         self.violations = []
@@ -148,14 +168,15 @@ class NandModel:
 
     # Descriptor intake
 
-    def descriptor(self, beat, cycle):
+    def descriptor(self, beat, cycle, offered=None):
+        """One descriptor beat taken at cycle, first offered at cycle offered."""
         self.cycle = cycle
         if self.partial is None:
             if beat.id in self.in_flight:
                 self.violation(f"operation ID {beat.id} reused while "
                                f"{self.in_flight[beat.id].name()} is in flight: {beat}")
             self.partial = FlashOp(id=beat.id, op=beat.op, die=beat.die, epoch=self.epoch,
-                                   issued=cycle)
+                                   issued=cycle if offered is None else offered)
         elif beat.id != self.partial.id or beat.op != self.partial.op:
             self.violation(f"descriptor beats interleaved: {beat} inside {self.partial.name()}")
         self.partial.beats.append(beat)
@@ -190,6 +211,31 @@ class NandModel:
             if len(busy) >= 2:
                 self.violation(f"{op.name()} is a third operation outstanding on die {op.die}: "
                                + ", ".join(other.name() for other in busy))
+
+        # A descriptor offered before a failure was reported may still go out, and the
+        # other dies of a failed erase may still be erased once
+        reported = self.failed_erase_sbs.get(first.sb)
+        if reported is not None and op.issued > reported[0]:
+            if op.op == FOP_PROGRAM or (op.op == FOP_ERASE and op.die in reported[1]):
+                self.violation(f"{op.name()} of superblock {first.sb}, retired by a failed "
+                               f"erase")
+        if op.op == FOP_ERASE and first.sb in self.erase_round:
+            self.erase_round[first.sb].add(op.die)
+        elif op.op == FOP_ERASE:
+            self.erase_round[first.sb] = {op.die}
+        reported = self.failed_program_sbs.get(first.sb)
+        if reported is not None and op.issued > reported:
+            if op.op == FOP_ERASE:
+                self.violation(f"{op.name()} of superblock {first.sb}, retired by a failed "
+                               f"program")
+            if op.op == FOP_PROGRAM and op.issued > reported + PROGRAM_DRAIN_CYCLES:
+                self.violation(f"{op.name()} of superblock {first.sb} offered "
+                               f"{op.issued - reported} cycles after its failed program was "
+                               f"reported")
+            if op.op == FOP_PROGRAM:
+                self.late_programs.append(f"cycle {op.issued}: {op.name()} of superblock "
+                                          f"{first.sb} page {first.page}, failure reported at "
+                                          f"cycle {reported}")
 
         if op.op == FOP_PROGRAM:
             if len(beats) != geometry.planes:
@@ -239,10 +285,23 @@ class NandModel:
                 for unit in range(UNITS_PER_PAGE):
                     if beat.unit_mask >> unit & 1:
                         self._check_slot(beat.slots[unit], beat)
-            if any(beat.slots[unit].pool == POOL_META
-                   for beat in beats for unit in range(UNITS_PER_PAGE)
-                   if beat.unit_mask >> unit & 1):
+            pools = {(beat.slots[unit].pool, beat.slots[unit].index // UNITS_PER_PAGE)
+                     for beat in beats for unit in range(UNITS_PER_PAGE)
+                     if beat.unit_mask >> unit & 1}
+            meta = {index for pool, index in pools if pool == POOL_META}
+            kinds = {pool for pool, _ in pools}
+            if len(kinds) > 1:
+                self.violation(f"{op.name()} reads into slots of more than one pool")
+            if meta and meta <= set(SUMMARY_READ_SLOTS):
+                self.counts["summary_reads"] += 1
+            elif meta and max(meta) < MSLOT_WBT_BASE:
                 self.counts["map_reads"] += 1
+            elif meta:
+                self.violation(f"{op.name()} reads into metadata slots {sorted(meta)}")
+            elif POOL_GC in kinds:
+                self.counts["gc_reads"] += 1
+            else:
+                self.counts["host_reads"] += 1
             self.counts["reads"] += 1
 
         op.complete = True
@@ -290,6 +349,7 @@ class NandModel:
     def _start(self, op):
         timing = self.timing
         op.started = self.cycle
+        op.kind_name = {FOP_PROGRAM: "program", FOP_ERASE: "erase"}.get(op.op, "read")
         if op.op == FOP_PROGRAM:
             transfer = timing.cycles(TRANSFER_CYCLES_PER_PLANE) * len(op.beats)
             op.taken_at = self.cycle + transfer
@@ -351,7 +411,7 @@ class NandModel:
                 self.violation(f"{where}: SUMMARY OOB names sb {sb} group {group}")
             if content is None or content[0] != "B":
                 self.violation(f"{where}: summary slot {mslot} never streamed out")
-            self.summaries[(beat.sb, group)] = (content[1], op.epoch)
+            op.summary = ((beat.sb, group), (content[1], op.epoch))
         else:
             if slot.pool != POOL_META or mslot != MSLOT_PAD:
                 self.violation(f"{where}: PAD unit from slot {slot.pool}:{slot.index}")
@@ -391,6 +451,7 @@ class NandModel:
 
     def _finish(self, op):
         op.finished = True
+        self.die_busy[op.die][op.kind_name] += op.done_at - op.started
         if op.op == FOP_PROGRAM:
             self._program_done(op)
         elif op.op == FOP_ERASE:
@@ -400,7 +461,7 @@ class NandModel:
 
     def _program_done(self, op):
         first = op.beats[0]
-        failing = any(rule(op) for rule in self.fail_program_rules)
+        failing = any([rule(op) for rule in self.fail_program_rules])
         for beat in op.beats:
             block = self.block(beat.die, beat.plane, beat.sb)
             if block.bad:
@@ -419,6 +480,8 @@ class NandModel:
             for beat in op.beats:
                 self.block(beat.die, beat.plane, beat.sb).pages[beat.page] = "failed"
         else:
+            if op.summary is not None:
+                self.summaries[op.summary[0]] = op.summary[1]
             contents = iter(op.taken_contents)
             for beat in op.beats:
                 records = []
@@ -431,7 +494,7 @@ class NandModel:
 
     def _erase_done(self, op):
         first = op.beats[0]
-        failing = any(rule(op) for rule in self.fail_erase_rules)
+        failing = any([rule(op) for rule in self.fail_erase_rules])
         if failing:
             op.fail = 1
             self.counts["erase_fails"] += 1
@@ -439,10 +502,14 @@ class NandModel:
             block = self.block(beat.die, beat.plane, beat.sb)
             if block.bad:
                 self.violation(f"{op.name()}: erase of retired block {beat.sb}")
-            for records in block.pages.values():
+            for page, records in block.pages.items():
                 if isinstance(records, list):
-                    for record in records:
+                    for unit, record in enumerate(records):
                         self._forget(record)
+                        if record.content in self.content_log:
+                            self.content_log[record.content].append(
+                                (self.cycle, "erased", beat.die, beat.plane, beat.sb, page,
+                                 unit))
             block.pages = {}
             block.next_page = 0
             block.erased = not failing
@@ -473,13 +540,19 @@ class NandModel:
                     continue
                 key = (beat.die, beat.plane, beat.sb, beat.page, unit)
                 if not isinstance(records, list):
-                    state = "failed" if records == "failed" else "erased or unwritten"
-                    if not self.allow_erased_reads:
-                        self.violation(f"{op.name()}: read of {state} page sb {beat.sb} page "
-                                       f"{beat.page} die {beat.die} plane {beat.plane}")
+                    # A page whose program failed reads back failing, and the test reports
+                    # each such read at its end
+                    if records == "failed" and op.epoch == self.epoch:
+                        if unit == min(u for u in range(UNITS_PER_PAGE)
+                                       if beat.unit_mask >> u & 1):
+                            self.failed_page_reads.append(f"cycle {self.cycle}: {beat}")
+                    elif not self.allow_erased_reads:
+                        self.violation(f"{op.name()}: read of erased or unwritten page sb "
+                                       f"{beat.sb} page {beat.page} die {beat.die} plane "
+                                       f"{beat.plane} ({beat})")
                     oobs.append(Oob(3, (1 << 27) - 1))
                     fail |= 1 << unit
-                    content = ("E",)
+                    content = self.slots.new_garbage()
                 else:
                     record = records[unit]
                     seq = record.seq
@@ -492,8 +565,12 @@ class NandModel:
                     elif key in self.corrupt_read_units:
                         oobs[-1] = Oob(record.oob.kind, record.oob.lba ^ 1)
                 slot = beat.slots[unit]
+                if slot.pool == POOL_META and fail >> unit & 1:
+                    continue
                 if slot.pool == POOL_META:
                     meta_units.append((slot.index, content))
+                elif slot.pool == POOL_HOST and not fail >> unit & 1:
+                    self.host_read_records.add((key, content))
                 writes.append((slot, content))
             last = int(index == len(op.beats) - 1)
             beats_out.append(Completion(id=op.id, kind=FCK_READ, last=last, plane=beat.plane,
@@ -535,6 +612,12 @@ class NandModel:
 
         # Count only what the block issued since its last reset
         current = op.epoch == self.epoch
+        if current and completion.kind == FCK_DONE and completion.fail:
+            sb = op.beats[0].sb
+            if op.op == FOP_PROGRAM:
+                self.failed_program_sbs.setdefault(sb, cycle)
+            elif op.op == FOP_ERASE and sb not in self.failed_erase_sbs:
+                self.failed_erase_sbs[sb] = (cycle, set(self.erase_round.get(sb, ())))
         if op.op == FOP_PROGRAM and completion.kind == FCK_DONE and not completion.fail:
             self._count_program(op, current)
         if op.op == FOP_ERASE and not completion.fail and current:
@@ -554,10 +637,16 @@ class NandModel:
                 slot = beat.slots[unit]
                 if oob.kind == OOB_DATA and content and content[0] == "D":
                     self.durable[content] = self.durable.get(content, 0) + 1
+                    self.content_log.setdefault(content, []).append(
+                        (self.cycle, "programmed", beat.die, beat.plane, beat.sb, beat.page,
+                         unit))
                 if not current:
                     continue
                 if oob.kind == OOB_DATA:
                     self.counts["gc" if slot.pool == POOL_GC else "host"] += 1
+                    if slot.pool == POOL_GC:
+                        self.relocations.append((content, (beat.die, beat.plane, beat.sb,
+                                                           beat.page, unit), self.cycle))
                 elif oob.kind == OOB_MAP:
                     self.counts["map"] += 1
                 elif oob.kind == OOB_SUMMARY:
@@ -570,7 +659,12 @@ class NandModel:
         dies = self.erase_progress.setdefault(sb, set())
         dies.add(op.die)
         if len(dies) == self.geometry.dies:
+            self.erase_round.pop(sb, None)
             self.counts["erases"] += 1
+            self.erase_counts[sb] += 1
+            if sb in self.programmed_sbs:
+                self.counts["victim_erases"] += 1
+                self.programmed_sbs.discard(sb)
             self.erase_progress[sb] = set()
 
     # State queries
@@ -592,6 +686,21 @@ class NandModel:
     def outstanding(self):
         return len(self.in_flight)
 
+    def retired_sbs(self):
+        """Superblocks that failed a program or an erase since the last reset."""
+        return set(self.failed_program_sbs) | set(self.failed_erase_sbs)
+
+    def die_time(self):
+        """Busy cycles by kind, summed over dies, the running operations included."""
+        total = dict.fromkeys(DIE_TIME_KINDS, 0)
+        for die in range(self.geometry.dies):
+            for kind in DIE_TIME_KINDS:
+                total[kind] += self.die_busy[die][kind]
+            op = self.die_current[die]
+            if op is not None and op.started is not None:
+                total[op.kind_name] += max(0, min(self.cycle, op.done_at) - op.started)
+        return total
+
     def is_durable(self, content):
         return content in self.durable
 
@@ -600,6 +709,15 @@ class NandModel:
         self.epoch += 1
         self.programmed_sbs = set()
         self.counts = dict.fromkeys(self.counts, 0)
+        self.failed_program_sbs = {}
+        self.failed_erase_sbs = {}
+        self.erase_round = {}
+        self.erase_counts = [0] * self.geometry.superblocks
+        self.relocations = []
+        self.host_read_records = set()
+        self.failed_page_reads = []
+        self.late_programs = []
+        self.content_log = {}
         self.erase_progress = {}
         self.seqs_issued = set()
         self.die_last_seq = [0] * self.geometry.dies
@@ -607,21 +725,35 @@ class NandModel:
 
     # Failure injection
 
-    def fail_next_program(self, die=None):
-        def rule(op, state={"used": False}):
-            if state["used"] or (die is not None and op.die != die):
+    def fail_program_when(self, predicate, count=1):
+        """Fail the next count programs for which predicate(op) holds."""
+        left = [count]
+
+        def rule(op):
+            if left[0] <= 0 or not predicate(op):
                 return False
-            state["used"] = True
+            left[0] -= 1
             return True
         self.fail_program_rules.append(rule)
+        return left
 
-    def fail_next_erase(self, die=None):
-        def rule(op, state={"used": False}):
-            if state["used"] or (die is not None and op.die != die):
+    def fail_erase_when(self, predicate, count=1):
+        """Fail the next count erases for which predicate(op) holds."""
+        left = [count]
+
+        def rule(op):
+            if left[0] <= 0 or not predicate(op):
                 return False
-            state["used"] = True
+            left[0] -= 1
             return True
         self.fail_erase_rules.append(rule)
+        return left
+
+    def fail_next_program(self, die=None):
+        return self.fail_program_when(lambda op: die is None or op.die == die)
+
+    def fail_next_erase(self, die=None):
+        return self.fail_erase_when(lambda op: die is None or op.die == die)
 
     def fail_read(self, die, plane, sb, page, unit):
         self.fail_read_units.add((die, plane, sb, page, unit))
@@ -629,6 +761,10 @@ class NandModel:
     def corrupt_read(self, die, plane, sb, page, unit):
         """Return the unit's OOB with the LBA's low bit flipped."""
         self.corrupt_read_units.add((die, plane, sb, page, unit))
+
+    def history_of(self, content):
+        """Programs and erases of the units that held content, oldest first."""
+        return self.content_log.get(content, [])
 
     def locate(self, content):
         """(die, plane, sb, page, unit) of every programmed unit holding content."""

@@ -4,7 +4,8 @@ import pytest
 
 from model.cfl_model import COUNTERS, FtlModel, ModelError
 from model.encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_ILLEGAL,
-                             HOP_READ, HOP_UNMAP, HOP_WRITE, ST_INVALID, ST_OK, ST_ROTATE_KEY,
+                             HOP_READ, HOP_UNMAP, HOP_WRITE, ST_INVALID, ST_MEDIA_ERROR, ST_OK,
+                             ST_READ_ONLY, ST_ROTATE_KEY,
                              HostCommand)
 from model.slots import ZERO, data_signature
 
@@ -129,3 +130,57 @@ def test_signature_must_name_its_lba():
     model = FtlModel()
     with pytest.raises(ModelError):
         model.accept(HostCommand(HOP_WRITE, 0, 3, 1), 1, [data_signature(4, 1)])
+
+
+def test_lost_lbas_fail_until_rewritten():
+    model = FtlModel()
+    write(model, 0, 1024, 4, 1)
+    model.mark_lost(range(1024, 2048))
+    read = model.accept(HostCommand(HOP_READ, 1, 1022, 4), 2, None)
+    assert read.status == ST_MEDIA_ERROR and read.reads[:2] == [ZERO, ZERO]
+    assert read.reads[2:] == [None, None]
+    write(model, 2, 1024, 1, 3)
+    model.accept(HostCommand(HOP_UNMAP, 3, 1025, 1), 4, None)
+    again = model.accept(HostCommand(HOP_READ, 4, 1024, 3), 5, None)
+    assert again.status == ST_MEDIA_ERROR
+    assert again.reads[1] == ZERO and again.reads[2] is None
+
+
+def test_read_only_transition_accepts_either_outcome():
+    model = FtlModel()
+    first = write(model, 0, 7, 1, 1)
+    model.respond(0, 2)
+    model.transition = True
+    late = write(model, 1, 7, 1, 3)
+    assert late.alternatives == (ST_READ_ONLY,)
+    read = model.accept(HostCommand(HOP_READ, 2, 7, 1), 4, None)
+    assert read.reads[0] == frozenset({first.writes[0], late.writes[0]})
+    model.respond(1, 5, ST_READ_ONLY)
+    assert model.expected_read(7) == first.writes[0]
+    assert model.successor(first.writes[0]) is None
+
+
+def test_successor_gives_acceptance_and_response_cycles():
+    model = FtlModel()
+    first = write(model, 0, 3, 1, 10)
+    model.respond(0, 12)
+    write(model, 1, 3, 1, 20)
+    assert model.successor(first.writes[0]) == (20, None)
+    model.respond(1, 25)
+    assert model.successor(first.writes[0]) == (20, 25)
+
+
+def test_two_refused_writes_restore_the_last_accepted_data():
+    model = FtlModel()
+    first = write(model, 0, 9, 1, 1)
+    model.respond(0, 2)
+    model.transition = True
+    write(model, 1, 9, 1, 3)
+    write(model, 2, 9, 1, 4)
+    model.respond(1, 5, ST_READ_ONLY)
+    read = model.accept(HostCommand(HOP_READ, 3, 9, 1), 6, None)
+    assert first.writes[0] in read.reads[0]
+    model.respond(2, 7, ST_READ_ONLY)
+    assert model.expected_read(9) == first.writes[0]
+    assert 9 not in model.uncertain
+    assert model.counters["HOST_WRITE_UNITS"] == 1

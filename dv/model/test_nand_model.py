@@ -6,7 +6,9 @@ from model.encodings import (FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_PROGR
                              FOP_ZERO, L2P_MAPPED, OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY,
                              POOL_HOST, POOL_META, TEST_GEOMETRY, BufferSlot, Descriptor, Oob,
                              l2p_entry, summary_header, summary_word)
-from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, TRANSFER_CYCLES_PER_PLANE,
+from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, PROGRAM_DRAIN_CYCLES,
+                              READ_SINGLE_CYCLES,
+                              TRANSFER_CYCLES_PER_PLANE,
                               NandModel, NandViolation, Timing)
 from model.slots import ZERO, SlotStore, data_signature
 
@@ -319,3 +321,136 @@ def test_summary_at_wrong_offset_fails():
     units[0] = (BufferSlot(POOL_META, 64), Oob(OOB_SUMMARY, 0))
     with pytest.raises(NandViolation, match="OOB kind 2 at offset 0"):
         harness.program(0, 0, 0, units)
+
+
+def test_die_time_split_by_kind():
+    scale = 0.001
+    harness = Harness(Timing(scale))
+    harness.erase(0, 0)
+    erase = round(ERASE_CYCLES * scale)
+    harness.nand.tick(erase)
+    harness.drain()
+    harness.cycle = erase
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    program = 2 * round(TRANSFER_CYCLES_PER_PLANE * scale) + round(PROGRAM_CYCLES * scale)
+    harness.nand.tick(erase + program // 2)
+    partial = harness.nand.die_time()
+    assert partial["erase"] == erase and 0 < partial["program"] < program
+    harness.nand.tick(erase + program)
+    harness.drain()
+    harness.cycle = erase + program
+    harness.read(0, 0, 0, 0, 1, [BufferSlot(POOL_HOST, 9)] * 4)
+    harness.nand.tick(erase + program + 100)
+    harness.drain()
+    time = harness.nand.die_time()
+    assert time == {"program": program, "read": round(READ_SINGLE_CYCLES * scale),
+                    "erase": erase}
+    assert harness.nand.counts["host_reads"] == 1
+
+
+def test_program_after_a_reported_failure_fails():
+    harness = Harness()
+    harness.erase(0, 5)
+    harness.erase(1, 5)
+    harness.drain()
+    harness.nand.fail_program_when(lambda op: op.die == 1)
+    harness.program(0, 5, 0, harness.host_units(0, 0, 0))
+    harness.program(1, 5, 0, harness.host_units(1, 0, 8))
+    items = completions(harness.drain())
+    assert items[-1][3] == 1
+    assert harness.nand.retired_sbs() == {5}
+
+    # Reads of the programmed die group are allowed, and a program the block had queued
+    # may still leave for a while, but not a program long after the report
+    harness.cycle = 10
+    harness.read(0, 5, 0, 0, 1, [BufferSlot(POOL_HOST, 9)] * 4)
+    harness.drain()
+    harness.program(0, 5, 1, harness.host_units(0, 1, 16))
+    harness.drain()
+    assert len(harness.nand.late_programs) == 1
+    harness.cycle = 10 + PROGRAM_DRAIN_CYCLES
+    with pytest.raises(NandViolation, match="after its failed program"):
+        harness.program(0, 5, 2, harness.host_units(0, 2, 24))
+
+
+def test_erase_of_a_retired_superblock_fails():
+    harness = Harness()
+    left = harness.nand.fail_erase_when(lambda op: op.beats[0].sb == 7)
+    harness.erase(0, 7)
+    assert completions(harness.drain())[0][3] == 1
+    assert left == [0] and harness.nand.counts["erase_fails"] == 1
+    harness.cycle = 10
+
+    # The other die may still be erased once, a second attempt on the failed die is wrong
+    harness.erase(1, 7)
+    harness.drain()
+    with pytest.raises(NandViolation, match="retired by a failed erase"):
+        harness.erase(0, 7)
+
+
+def test_program_failure_rule_with_count():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.nand.fail_program_when(lambda op: op.beats[0].page >= 1, count=2)
+    results = []
+    for page in range(3):
+        number = harness.program(0, 0, page, harness.host_units(0, page, 8 * page))
+        results.append([item for item in completions(harness.drain()) if item[1] == FCK_DONE])
+        harness.nand.failed_program_sbs.clear()
+    assert [result[0][3] for result in results] == [0, 1, 1]
+    assert harness.nand.counts["program_fails"] == 2
+    assert number
+
+
+def test_reads_are_counted_by_destination():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+    harness.read(0, 0, 0, 0, 1, [BufferSlot(POOL_HOST, 1)] * 4)
+    harness.read(0, 0, 0, 1, 3, [BufferSlot(1, 0), BufferSlot(1, 1)] + [BufferSlot(1, 2)] * 2)
+    harness.drain()
+    counts = harness.nand.counts
+    assert (counts["host_reads"], counts["gc_reads"], counts["map_reads"],
+            counts["summary_reads"]) == (1, 1, 0, 0)
+    assert ((0, 0, 0, 0, 0), data_signature(0, 1000)) in harness.nand.host_read_records
+
+
+def test_summary_read_is_not_a_map_read():
+    harness = Harness()
+    fill_superblock(harness, 4, good_summary(4))
+    harness.read(1, 4, 31, 1, 8, [BufferSlot(0, 0)] * 3 + [BufferSlot(POOL_META, 20 * 4)])
+    items = harness.drain()
+    assert items[0][0] == "min" and items[0][1] == 20 and len(items[0][2]) == 256
+    assert harness.nand.counts["summary_reads"] == 1
+    assert harness.nand.counts["map_reads"] == 0
+
+
+def test_relocated_units_are_recorded():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    units = harness.host_units(0, 0, 0)
+    slot = BufferSlot(1, 3)
+    harness.slots.put(slot, data_signature(2, 1002))
+    units[2] = (slot, Oob(OOB_DATA, 2))
+    harness.program(0, 0, 0, units)
+    harness.drain()
+    assert harness.nand.counts["gc"] == 1 and harness.nand.counts["host"] == 7
+    assert harness.nand.relocations == [(data_signature(2, 1002), (0, 0, 0, 0, 2), 0)]
+
+
+def test_read_of_a_failed_page_fails_its_units_and_is_recorded():
+    harness = Harness()
+    harness.erase(0, 2)
+    harness.drain()
+    harness.nand.fail_next_program()
+    harness.program(0, 2, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+    harness.read(0, 2, 0, 1, 0b0011, [BufferSlot(1, 0), BufferSlot(1, 1)] + [BufferSlot(1, 2)] * 2)
+    beat = [item for item in harness.drain() if item[0] == "fcomp"][0][1]
+    assert beat.fail == 0b0011
+    assert len(harness.nand.failed_page_reads) == 1
+    assert harness.nand.counts["read_fails"] == 0

@@ -6,13 +6,15 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, RisingEdge, Timer
+from cocotb.triggers import Event, Lock, RisingEdge, Timer
 from cocotb_bus.bus import Bus
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_GEOMETRY, REG_ID, REG_POOL,
-                             REG_STATUS, FtlModel, counter_address)
+from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT, REG_GC_RESERVE,
+                             REG_GC_START, REG_GC_STOP, REG_GEOMETRY, REG_ID, REG_POOL,
+                             REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
+                             counter_address)
 from model.encodings import (FCK_DONE, FOP_PROGRAM, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
                              MSLOT_PAD, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META,
                              STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
@@ -21,6 +23,10 @@ from model.nand_model import NandModel, Timing
 from model.slots import HostSlotAllocator, SlotStore, data_signature, describe
 
 CLOCK_PERIOD_PS = 2778
+
+REGISTER_NAMES = {"gc_start": REG_GC_START, "gc_stop": REG_GC_STOP,
+                  "gc_reserve": REG_GC_RESERVE, "wl_limit": REG_WL_LIMIT,
+                  "wl_interval": REG_WL_INTERVAL, "aging_limit": REG_AGING_LIMIT}
 
 
 class TestbenchError(AssertionError):
@@ -138,6 +144,13 @@ class CflEnv:
         self.summary_frames = 0
         self.hold_fdesc = False
         self.hold_rsp = False
+        self.write_latency_max = 0
+        self.apb_lock = Lock()
+        self.failed_page_error = None
+        self.fdesc_offered = None
+        self.diagnosed = None
+        self.counter_overrides = {}
+        self.expect_status_bits = 0
         self.errors = []
         self.held = {}
         self.apb = None
@@ -240,6 +253,7 @@ class CflEnv:
         self._drive("i_fdesc_ready", 0)
         self.cmd_driving = None
         self.fcomp_driving = None
+        self.fdesc_offered = None
         self.held = {}
         self.mout.pause = True
         self.exp.pause = True
@@ -462,6 +476,7 @@ class CflEnv:
                 self.errors.append(f"cycle {self.cycle}: {error}")
             self.log.error("testbench stopped: %s", error)
             self.freed.set()
+            await self.diagnose()
             raise
 
     def _check_reset_outputs(self):
@@ -540,12 +555,16 @@ class CflEnv:
         fdesc_taken = bool(fdesc_valid and self.driven.get("i_fdesc_ready"))
         if fdesc_valid and fdesc_word is None:
             self.fail("o_fdesc is unknown while o_fdesc_valid is high")
+        if fdesc_valid and self.fdesc_offered is None:
+            self.fdesc_offered = self.cycle
         self._stable("o_fdesc", fdesc_valid, fdesc_word, fdesc_taken)
         if fdesc_valid and not self.flash_live:
             self.fail("descriptor offered before the flash side was seen idle after reset")
         if fdesc_taken:
             self.descriptor_count += 1
-            self.nand.descriptor(Descriptor.unpack(fdesc_word), self.cycle)
+            self.nand.descriptor(Descriptor.unpack(fdesc_word), self.cycle,
+                                 self.fdesc_offered)
+            self.fdesc_offered = None
 
         # Completions
         if self.fcomp_driving is not None and fcomp_ready:
@@ -603,14 +622,17 @@ class CflEnv:
         command = self.in_flight.get(response.tag)
         if command is None:
             self.fail(f"response {response} for a tag with no command in flight")
-        cmd, expectation = self.model.respond(response.tag, self.cycle)
+        cmd, expectation = self.model.respond(response.tag, self.cycle, response.status)
         command.response = response
         command.answered = self.cycle
         self.responses += 1
         self.last_progress = self.cycle
-        if response.status != expectation.status:
+        allowed = (expectation.status,) + expectation.alternatives
+        if response.status not in allowed:
             self.fail(f"{command}: status {STATUS_NAMES[response.status]}, expected "
-                      f"{STATUS_NAMES[expectation.status]}")
+                      f"{' or '.join(STATUS_NAMES[status] for status in allowed)}")
+        if cmd.op == HOP_WRITE:
+            self.write_latency_max = max(self.write_latency_max, self.cycle - command.accepted)
         if response.hint_valid:
             self.fail(f"{command}: reload hint for subregion {response.hint_subregion} "
                       f"with no active subregion")
@@ -619,7 +641,12 @@ class CflEnv:
                 if expected is None:
                     continue
                 seen = self.slots.host[(cmd.slot + index) % 4096]
-                if seen != expected:
+                if isinstance(expected, frozenset):
+                    if seen not in expected:
+                        self.fail(f"{command}: unit {index} (LBA {cmd.lba + index}) holds "
+                                  f"{describe(seen)}, expected one of "
+                                  + ", ".join(describe(item) for item in expected))
+                elif seen != expected:
                     self.fail(f"{command}: unit {index} (LBA {cmd.lba + index}) holds "
                               f"{describe(seen)}, expected {describe(expected)}")
         if cmd.op == HOP_FLUSH:
@@ -628,7 +655,9 @@ class CflEnv:
             if missing:
                 self.fail(f"{command}: FLUSH answered with {len(missing)} of "
                           f"{len(expectation.durable)} acknowledged units not programmed, "
-                          f"first {describe(missing[0])}")
+                          f"first {describe(missing[0])}, acknowledged at cycle "
+                          f"{self.model.unflushed.get(missing[0])}, flash history "
+                          f"{self.nand.history_of(missing[0])}")
             self.model.flushed(expectation.durable)
 
         # Return read slots now, write slots once programmed
@@ -769,20 +798,42 @@ class CflEnv:
             self.apb.log.setLevel(logging.WARNING)
         return self.apb
 
+    # The APB master drops results of overlapping reads, so accesses take turns
     async def read_register(self, address, error=False):
-        return await self._apb().read(address, error_expected=error)
+        async with self.apb_lock:
+            return await self._apb().read(address, error_expected=error)
 
     async def write_register(self, address, value, strobe=-1, error=False):
-        await self._apb().write(address, value, strb=strobe, error_expected=error)
+        async with self.apb_lock:
+            await self._apb().write(address, value, strb=strobe, error_expected=error)
 
     async def read_counter(self, index):
-        low = await self.read_register(counter_address(index))
-        high = await self.read_register(counter_address(index) + 4)
+        async with self.apb_lock:
+            low = await self._apb().read(counter_address(index))
+            high = await self._apb().read(counter_address(index) + 4)
         if high >> 16:
             self.fail(f"counter {COUNTERS[index]} high word {high:#x} uses bits past 48")
         return low | (high << 32)
 
-    def expected_counters(self):
+    def classify_relocations(self):
+        """Bound the relocation CASes that succeeded and failed from what the ports showed.
+
+        A copy's CAS failed for certain if the write or unmap that replaced its data was
+        answered before the copy's program was done, and succeeded for certain if nothing
+        replaced the data or a host read found the copy. Anything else is open.
+        """
+        succeeded = failed = unknown = 0
+        for content, location, done in self.nand.relocations:
+            after = self.model.successor(content)
+            if after is None or (location, content) in self.nand.host_read_records:
+                succeeded += 1
+            elif after[1] is not None and after[1] < done:
+                failed += 1
+            else:
+                unknown += 1
+        return succeeded, failed, unknown
+
+    def expected_counters(self, pool=None):
         counts = self.nand.counts
         expected = dict(self.model.counters)
         expected.update({
@@ -798,29 +849,68 @@ class CflEnv:
             "UNKNOWN_COMPLETIONS": self.unknown_completions,
             "STALE_DROPS": self.stale_drops,
             "MAP_READS": counts["map_reads"],
+            "RETIRED": len(self.nand.retired_sbs()),
         })
         programmed_pages = counts["map"] // self.geometry.map_page_units
         expected["MAP_WRITEBACKS"] = (programmed_pages, self.writeback_frames)
+
+        # Relocations, each answered by exactly one CAS
+        succeeded, failed, unknown = self.classify_relocations()
+        expected["GC_RELOCATIONS"] = (succeeded, succeeded + unknown)
+        expected["GC_CAS_FAILS"] = (failed, failed + unknown)
+
+        # Victims: every summary read and every superblock walked after a failed program
+        # has one, and every victim is released, so it is erased again, retired or left
+        # unerased in the pool
+        retired_sbs = self.nand.retired_sbs()
+        written = len(self.nand.programmed_sbs - retired_sbs)
+        walked = len(self.nand.failed_program_sbs)
+        low = counts["summary_reads"] + walked
+        high = counts["victim_erases"] + walked + len(self.nand.failed_erase_sbs)
+        if pool is not None:
+            free, retired = pool
+            streams = 3 if self.geometry.cold_stream_en else 2
+            in_use = self.geometry.superblocks - free - retired
+            high += max(0, written - in_use + streams)
+        else:
+            high += written
+        expected["GC_VICTIMS"] = (low, max(low, high))
+        expected.update(self.counter_overrides)
         return expected
+
+    async def read_pool(self):
+        pool = await self.read_register(REG_POOL)
+        return pool & 0x7FF, (pool >> 16) & 0x7FF
 
     async def check_counters(self):
         """Read every counter over APB and compare it with the model."""
-        expected = self.expected_counters()
+        expected = self.expected_counters(await self.read_pool())
         mismatches = []
+        seen_values = {}
         for name in COUNTERS:
             seen = await self.read_counter(COUNTER_INDEX[name])
+            seen_values[name] = seen
             want = expected[name]
             if isinstance(want, tuple):
                 good = want[0] <= seen <= want[1]
                 text = f"{want[0]} to {want[1]}"
+            elif callable(want):
+                good = want(seen)
+                text = want.__doc__ or "a value the test accepts"
             else:
                 good = seen == want
                 text = str(want)
             self.log.info("counter %-20s %8d  expected %s", name, seen, text)
             if not good:
                 mismatches.append(f"{name} is {seen}, expected {text}")
+        copies = len(self.nand.relocations)
+        pairs = seen_values["GC_RELOCATIONS"] + seen_values["GC_CAS_FAILS"]
+        if pairs != copies:
+            mismatches.append(f"GC_RELOCATIONS + GC_CAS_FAILS is {pairs}, but {copies} "
+                              f"relocated units were programmed")
         if mismatches:
             self.fail("counter mismatch: " + "; ".join(mismatches))
+        return seen_values
 
     async def check_identity(self):
         ident = await self.read_register(REG_ID)
@@ -832,22 +922,36 @@ class CflEnv:
                       f"{self.geometry.geometry_register():#x}")
 
     async def check_status(self):
-        """STATUS and POOL of an idle block with no key and no failure."""
+        """STATUS and POOL of an idle block.
+
+        expect_status_bits adds read-only (bit 2) or map loss (bit 4) where a test caused
+        them. GC may still be active while the pool is below GC_STOP, so bit 3 is free.
+        """
         status = await self.read_register(REG_STATUS)
-        if status != 0x3:
-            self.fail(f"STATUS is {status:#x}, expected sweep done and flash live only (0x3)")
-        pool = await self.read_register(REG_POOL)
-        free = pool & 0x7FF
-        retired = (pool >> 16) & 0x7FF
-        opened = len(self.nand.programmed_sbs)
+        expected = 0x3 | self.expect_status_bits
+        if status & ~0x8 != expected:
+            self.fail(f"STATUS is {status:#x}, expected {expected:#x} (GC active free)")
+        free, retired = await self.read_pool()
+        retired_sbs = self.nand.retired_sbs()
+        written = len(self.nand.programmed_sbs - retired_sbs)
         streams = 3 if self.geometry.cold_stream_en else 2
-        low = self.geometry.superblocks - opened - streams
-        high = self.geometry.superblocks - opened
-        self.log.info("POOL: %d free, %d retired, %d superblocks programmed", free, retired,
-                      opened)
-        if retired or not low <= free <= high:
+        retired_expected = len(retired_sbs)
+        usable = self.geometry.superblocks - retired_expected
+        low = usable - written - streams
+        collected = self.nand.counts["victim_erases"] or self.nand.counts["summary_reads"]
+        high = usable if collected else usable - written
+        self.log.info("POOL: %d free, %d retired, %d superblocks written since their last "
+                      "erase, STATUS %#x", free, retired, written, status)
+        if retired != retired_expected or not low <= free <= high:
             self.fail(f"POOL is {free} free and {retired} retired, expected {low} to {high} "
-                      f"free and none retired")
+                      f"free and {retired_expected} retired")
+
+    async def configure(self, **registers):
+        """Write GC and scheduler registers by name, for example gc_start=40."""
+        for name, value in registers.items():
+            address = REGISTER_NAMES[name]
+            await self.write_register(address, value)
+            self.log.info("register %s = %d", name.upper(), value)
 
     async def finish(self, verify=True):
         """Flush, check durability, read back every touched LBA and compare the counters."""
@@ -857,10 +961,15 @@ class CflEnv:
         for lba, signature in self.model.data.items():
             if not self.nand.is_durable(signature):
                 self.fail(f"LBA {lba}: latest write {describe(signature)} is not in flash "
-                          f"after the final FLUSH")
+                          f"after the final FLUSH, flash history "
+                          f"{self.nand.history_of(signature)}")
         if verify:
             await self.verify_all()
         await self.quiesce()
+        if self.nand.failed_page_reads:
+            self.failed_page_error = (
+                f"{len(self.nand.failed_page_reads)} reads of pages whose program failed, "
+                f"first {self.nand.failed_page_reads[0]}")
         summaries = self.nand.check_summaries()
         programs = self.nand.check_sequence()
         self.log.info("%d summaries checked against the units they list, %d program sequence "
@@ -869,6 +978,38 @@ class CflEnv:
         await self.check_status()
         self.log.info("cycle %d: %d commands, %d descriptors, %d map writebacks streamed",
                       self.cycle, self.responses, self.descriptor_count, self.writeback_frames)
+        if self.failed_page_error:
+            self.fail(self.failed_page_error)
+
+    async def diagnose(self):
+        """Log STATUS, POOL and the GC counters, for a test that has failed."""
+        if self.in_reset:
+            return
+        if self.diagnosed is not None:
+            await self.diagnosed.wait()
+            return
+        self.diagnosed = Event()
+        try:
+            status = await self.read_register(REG_STATUS)
+            free, retired = await self.read_pool()
+            values = {}
+            for name in ("GC_VICTIMS", "GC_RELOCATIONS", "GC_CAS_FAILS", "PROG_HOST_UNITS",
+                         "PROG_GC_UNITS", "PROG_MAP_UNITS", "PROG_PAD_UNITS", "ERASES",
+                         "RETIRED"):
+                values[name] = await self.read_counter(COUNTER_INDEX[name])
+            head = self.nand.peek()
+            head_text = "nothing" if head is None else \
+                f"{head[0]} of {head[2].name() if head[2] is not None else 'no operation'}" \
+                if head[0] != "min" else f"map page beats for slot {head[1]}"
+            self.log.info("at the failure: STATUS %#x, POOL %d free %d retired, %s, NAND "
+                          "model: %d operations in flight, %d items to deliver (first %s), "
+                          "o_min_tready %s, o_fcomp_ready %s, counts %s", status, free,
+                          retired, values, self.nand.outstanding(), len(self.nand.outbox),
+                          head_text, self._sample_bit("o_min_tready"),
+                          self._sample_bit("o_fcomp_ready"), self.nand.counts)
+        except Exception as error:
+            self.log.info("no diagnosis: %s", error)
+        self.diagnosed.set()
 
     async def verify_all(self, lbas=None):
         """Read back LBAs in runs of 256 and compare them with the model."""

@@ -6,8 +6,8 @@ import cocotb
 
 from model.encodings import HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE
 
-# Keep every test's writes, overwrites included, well inside the free pool, because the
-# block has no garbage collection yet
+# Keep the host data path tests' writes, overwrites included, below the point where GC
+# starts at its reset thresholds, so that they stay short
 WRITE_BUDGET = 20_000
 
 

@@ -1,0 +1,213 @@
+"""Drive model unit tests."""
+
+import itertools
+import random
+
+import pytest
+
+from model.drive_model import (COLD, GC, HOST, K_HOST, K_MAP, K_RELOC, K_SUMMARY, SB_CLOSED,
+                               SB_FREE, SB_VICTIM, DriveModel, ModelStall, Settings,
+                               predict_write_target, write_target_workload)
+
+
+def sequential(lbas, length=1, phase=0):
+    for lba in range(0, lbas, length):
+        yield lba, min(length, lbas - lba), phase
+
+
+def uniform(rng, lbas, count, phase=0):
+    for _ in range(count):
+        yield rng.randrange(lbas), 1, phase
+
+
+def test_workload_fills_then_writes_at_random():
+    items = write_target_workload(seed=3)
+    first = [next(items) for _ in range(96)]
+    assert [item[0] for item in first] == list(range(0, 24576, 256))
+    assert all(item[1] == 256 and item[2] == 0 for item in first)
+    second = [next(items) for _ in range(24576)]
+    assert sorted(item[0] for item in second) == list(range(24576))
+    assert {item[1:] for item in second} == {(1, 1)}
+    third = next(items)
+    assert third[1:] == (1, 2)
+    again = write_target_workload(seed=3)
+    assert [next(again) for _ in range(24673)][-1] == third
+
+
+def test_reset_pool_erases_the_first_two_ahead():
+    model = DriveModel()
+    assert list(model.pool) == list(range(64))
+    model.drain()
+    assert model.erased[0] and model.erased[1] and not model.erased[2]
+    assert model.counters["erases"] == 2
+
+
+def test_sequential_fill_takes_pool_in_order_and_writes_summaries():
+    model = DriveModel()
+    model.run(sequential(5110, 256), 10 ** 6)
+    model.drain()
+    assert model.host_written == 5110
+    assert model.counters["victims"] == 0
+
+    # Ten superblocks of 511 data units each, taken from the pool head in order
+    assert model.programmed[K_HOST] == 5110
+    assert model.programmed[K_SUMMARY] == 10
+    assert [model.state[sb] for sb in range(10)] == [SB_CLOSED] * 10
+    assert list(model.pool)[:2] == [10, 11] and len(model.pool) == 54
+    assert all(model.erased[sb] for sb in (10, 11))
+    model.check()
+
+
+def test_host_stream_keeps_off_the_reserve():
+    settings = Settings(gc_start=0, gc_stop=0)
+    model = DriveModel(settings=settings)
+    units = 62 * model.data_units
+    workload = itertools.chain(sequential(24576, 256), sequential(24576, 256))
+    with pytest.raises(ModelStall, match="pool 2"):
+        model.run(workload, units)
+    assert len(model.pool) == settings.gc_reserve
+    assert model.streams[HOST].sb is None
+
+
+def test_lru_evicts_the_least_recent_and_writes_back_dirty_slots():
+    model = DriveModel()
+    model.drain()
+    for segment in range(16):
+        model._reference(segment, dirty=segment % 2 == 0)
+    model._reference(0, dirty=False)
+    model._reference(16, dirty=False)
+    assert 1 not in model.cache and 0 in model.cache
+    assert model.counters["writebacks"] == 0
+    model._reference(17, dirty=False)
+    assert 2 not in model.cache
+    assert model.counters["writebacks"] == 1
+    stream = model.streams[GC]
+    assert stream.sb is not None
+    assert model.contents[stream.sb][0] == (K_MAP, 2)
+    assert list(model.cache)[-3:] == [0, 16, 17]
+
+
+def test_miss_on_a_segment_in_writeback_pads_its_die_group():
+    model = DriveModel()
+    model.drain()
+    for segment in range(17):
+        model._reference(segment, dirty=True)
+    group = model.writebacks[0]
+    assert not group.queued
+    model._reference(0, dirty=False)
+    assert group.queued
+    assert model.pad_reasons["miss on writeback"] == model.group_units - 1
+
+
+def closed_superblocks(model, valid):
+    for sb, count in valid.items():
+        model.pool.remove(sb)
+        model.state[sb] = SB_CLOSED
+        model.valid[sb] = count
+
+
+def test_greedy_takes_fewest_valid_with_lowest_index_on_ties():
+    model = DriveModel()
+    closed_superblocks(model, {20: 300, 21: 120, 22: 120, 23: 500})
+    model._choose_victim()
+    assert model.victim.sb == 21 and model.victim.greedy
+    assert model.state[21] == SB_VICTIM
+    assert model.credit == 0
+
+
+def test_wear_leveling_waits_for_the_interval_and_the_spread():
+    settings = Settings(wl_limit=3, wl_interval=2)
+    model = DriveModel(settings=settings)
+    closed_superblocks(model, {20: 10, 21: 500, 22: 400})
+    model.erase_count[21] = 1
+    model.erase_count[22] = 2
+    model.max_erase_count = 5
+
+    # Spread 4 exceeds the limit, but two greedy victims must come first
+    for expected in (20, 22):
+        model._choose_victim()
+        assert model.victim.sb == expected and model.victim.greedy
+        model.state[expected] = SB_FREE
+        model.victim = None
+    model._choose_victim()
+    assert model.victim.sb == 21 and not model.victim.greedy
+    assert model.greedy_since_wl == 0
+
+
+def test_pacing_holds_host_placement_while_credit_is_positive():
+    model = DriveModel()
+    model.drain()
+    closed_superblocks(model, {30: 311})
+    model._choose_victim()
+    victim = model.victim
+    assert model._gc_has_work()
+
+    # Each host unit adds V, each relocation removes U - V
+    model.credit = 0
+    assert not model._host_held()
+    model._place(HOST, K_HOST, 0, 0)
+    assert model.credit == 311 and model._host_held()
+    model._place(GC, K_RELOC, 1, 30 * model.units_per_sb)
+    assert model.credit == 311 - (model.data_units - 311) and model._host_held()
+    model._place(GC, K_RELOC, 2, 30 * model.units_per_sb + 1)
+    assert model.credit < 0 and not model._host_held()
+    assert victim.greedy
+
+
+def test_relocation_cas_fails_after_a_host_overwrite():
+    model = DriveModel()
+    model.run(sequential(600, 1), 600)
+    model.drain()
+    location = model.l2p[5]
+    assert location >= 0
+    model._host_write(5)
+    victim = type("V", (), {"pending": 1, "cas_segments": {}})()
+    model.victim = victim
+    model._gc_cas(5, location, 40 * model.units_per_sb)
+    assert model.counters["cas_fails"] == 1
+    assert model.l2p[5] != 40 * model.units_per_sb
+
+
+def test_zero_latency_steady_state_without_map_misses():
+    model = DriveModel(settings=Settings(cache_slots=24), scale=0.0)
+    workload = write_target_workload(seed=2)
+    model.run(workload, 10 ** 9, stop_phase=1)
+    model.run(workload, 10 ** 9, stop_phase=2)
+    model.run(workload, 20_000)
+    model.start_window()
+    model.run(workload, 10_000)
+    model.check()
+    result = model.window()
+
+    # Greedy GC with 24,576 LBAs on the test geometry moves two to three units a host unit
+    assert result["programmed"]["map"] == 0
+    assert 2.5 < result["wa"] < 4.5
+    assert result["counters"]["victims"] > 20
+    assert all(state != SB_FREE or sb in model.pool for sb, state in enumerate(model.state))
+
+
+def test_write_target_prediction_is_repeatable():
+    settings = Settings(cas_order="segment")
+    first = predict_write_target(seed=4, steady_units=1_500, warmup_units=3_000,
+                                 settle_units=200, settings=settings)
+    second = predict_write_target(seed=4, steady_units=1_500, warmup_units=3_000,
+                                  settle_units=200, settings=settings)
+    assert first["programmed"] == second["programmed"]
+    assert first["wa"] > 1
+    shares = first["die_split"]
+    assert abs(sum(shares.values()) - 1) < 1e-9
+    assert shares["program"] > 0.3 and shares["erase"] > 0
+
+
+def test_cold_stream_takes_wear_leveling_moves():
+    settings = Settings(wl_limit=0, wl_interval=0, gc_start=50, gc_stop=52)
+    model = DriveModel(settings=settings)
+    rng = random.Random(5)
+    model.run(sequential(2000, 256), 10 ** 6)
+    model.run(uniform(rng, 1000, 60_000), 10 ** 6)
+    model.check()
+
+    # The pool is a FIFO, so a second erase of any superblock needs 64 erases first
+    assert model.max_erase_count >= 2
+    assert model.counters["wl_victims"] > 0
+    assert model.streams[COLD].sb is not None
