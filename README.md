@@ -22,9 +22,10 @@ P2L summaries pass through the block.
                   | cache|<-| write buf,|
                   +--+---+  | pool      |
             map reads|      +----+------+
-                  +--v-----------v--+
-                  |    cfl_fsch     |  per-die queues, multi-plane pairing
-                  +--+-----------^--+
+                  +--v-----------v--+     +--------+
+                  |    cfl_fsch     |<----| cfl_gc |  victims, relocations,
+                  +--+-----------^--+     +--------+  CAS, pacing, wear leveling
+                     |           |
                      |           |
              flash descriptors  flash completions, idle
 ```
@@ -49,12 +50,21 @@ What the block does today, each backed by the tests named in
 - A flash scheduler with per-die class queues, aging, merged reads,
   multi-plane programs and erases, zero-fill reads, two-step program
   completions and the flash-idle rule after reset.
+- A garbage collector with two tournament trees (valid count and erase
+  count), greedy, wear-leveling and retirement victims, summary walks linked
+  by segment, full-page GC reads, relocations committed by CAS against the
+  old PPA, forced map writebacks, read-epoch drain before erase, and pacing
+  by placement credit. It is wired into the top level and runs in the
+  garbage-collection tests, several of which still fail (see below).
+- Program failure recovery in the allocator: the failed superblock is
+  closed and reported for retirement, and the units of failed and unissued
+  die groups are placed again once its issued programs have finished.
 - An APB4 register file with the configuration, status, key staging and
   48-bit counters of the specification, and a C header (`sw/cfl_regs.h`).
 
-Garbage collection, the host-held map with its SHA-256 pipes, and the
-failure handling that needs them are not built yet. `doc/known_issues.rst`
-lists everything that is missing or known to be wrong.
+The host-held map with its SHA-256 pipes is not built yet.
+`doc/known_issues.rst` lists everything that is missing, failing or known to
+be wrong.
 
 ## Running
 
@@ -67,7 +77,8 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 | --- | --- |
 | `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
-| `make test` | every cocotb test on both simulators (`SIMS=poppy` for one) |
+| `make test` | every cocotb test, on both simulators except the long garbage-collection tests (`SIMS=poppy` for one) |
+| `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants` |
 | `make model` | the Murphi models of the L2P protocol (outside CI) |
@@ -77,11 +88,13 @@ The tools, their versions and which of them runs each step are in
 
 ## Results
 
-| Figure | Value | Target |
-| --- | --- | --- |
-| top-level tests (`make test-top`) | see `doc/test_plan.rst` | all pass |
-| map testbench (`make test-map`) | see `doc/test_plan.rst` | all pass |
-| host-mapped read rate, write throughput, export time | not measured yet | requirements, section Targets |
+| Figure | Value | Target | Target of the requirements |
+| --- | --- | --- | --- |
+| data-path and map testbench tests | all pass | `make test` | all pass |
+| worst setup slack at 360 MHz, slow corner, full size, as written | -132.6 ps (before the flush-pad fix, not re-run) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +45 ps (same run) | `make synth` | no negative slack |
+| host-mapped read rate, export time | not measured (no host-held map) | | requirements, section Targets |
+| random-write throughput and write amplification | not met or not measured, see the known-issues list | `make test_write_target` | requirements, section Targets |
 
 ## Documents
 
