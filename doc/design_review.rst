@@ -29,7 +29,7 @@ First review
      - A failed host superblock becomes a GC victim while its earlier CASes wait on map misses, and the CASes land in an erased block.
      - high
      - A superblock is CLOSED, and a candidate, only when every placed unit is programmed and its CAS answered.
-     - ``gc_host_program_fail_with_misses``; the CLOSED rule is asserted in the allocator
+     - ``gc_host_program_fail_with_misses``; the CLOSED rule is asserted in the allocator (failing, see the known-issues list)
    * - R3
      - A dirty segment is evicted into the idle GC stream's partial die group, and a miss to it waits for a program that never comes.
      - high
@@ -54,27 +54,27 @@ First review
      - A read resolves a PPA in a victim, waits in a full queue, and the victim is erased under it.
      - medium
      - A read joins the read epoch in the cycle its PPA is resolved, and the erase waits for the old epoch.
-     - ``gc_read_erase``
+     - ``gc_read_erase`` (failing, see the known-issues list)
    * - R8
      - Unordered GC liveness lookups and unpaired reads use far more than 5% of die time.
      - high
      - Lookups are grouped by segment, GC reads take full pages and are paired, and the flash timing is fixed from a datasheet.
-     - ``write_target``
+     - ``write_target`` (failing, see the known-issues list)
    * - R9
      - GC slots held until program done leave no slack.
      - high
      - Programs report data taken, and GC slots are freed then.
-     - ``gc_program_fail_mid_stripe``, ``write_target``
+     - ``gc_program_fail_mid_stripe``, ``write_target`` (failing, see the known-issues list)
    * - R10
      - The write-target test takes up to 80 minutes.
      - high
      - Fills run at zero latency and timing is on only for the measured window.
-     - ``write_target`` (its run time is in the test plan)
+     - ``write_target``, which ran 819 s in the simulator before it failed (failing, see the known-issues list)
    * - R11
      - A program failure in the die group that holds the summary leaves the superblock unwalkable.
      - high
      - A superblock closed by a failure is walked by OOB, not by its summaries.
-     - ``gc_summary_program_fail``
+     - ``gc_summary_program_fail`` (failing, see the known-issues list)
    * - R12
      - Retirements leave a pool that never exceeds the reserve, and writes hang before read-only mode.
      - high
@@ -112,7 +112,7 @@ Second review
      - A program failure places again units of a later die group whose program is still running, the integrator reuses their slots, and the second program stores foreign data under the old LBA.
      - high
      - After a failure the block waits for every issued program of the superblock, and places again only the failed and never-issued die groups (specification, section Failures).
-     - ``gc_host_program_fail_with_misses``, ``gc_program_fail_mid_stripe``
+     - ``gc_host_program_fail_with_misses``, ``gc_program_fail_mid_stripe`` (failing, see the known-issues list)
    * - S3
      - A signed UNMAPPED entry passes every check of a host-mapped read and returns data from before the unmap.
      - high
@@ -127,7 +127,7 @@ Second review
      - Wear leveling holds host writes for as long as any cold superblock is over the limit.
      - medium
      - A wear-leveling move needs ``WL_INTERVAL`` greedy victims since the last one and a pool above the reserve, and adds nothing to the credit.
-     - ``gc_wear``
+     - ``gc_wear`` (failing, see the known-issues list)
    * - S6
      - A map entry signed before a reset verifies again after it, because the key, epoch and generation repeat, and returns pre-reset data.
      - high

@@ -75,7 +75,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass |
+| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (about half an hour on eight cores) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make test` | every cocotb test, on both simulators except the long garbage-collection tests (`SIMS=poppy` for one) |
 | `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
@@ -88,11 +88,12 @@ The tools, their versions and which of them runs each step are in
 
 ## Results
 
-| Figure | Value | Target | Target of the requirements |
+| Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
 | data-path and map testbench tests | all pass | `make test` | all pass |
-| worst setup slack at 360 MHz, slow corner, full size, as written | -132.6 ps (before the flush-pad fix, not re-run) | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +45 ps (same run) | `make synth` | no negative slack |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -409 ps at 21 endpoints, all in the GC victim search | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +20 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 458,650 cells, 105,279 registers, 203 memory macros | `make synth` | |
 | host-mapped read rate, export time | not measured (no host-held map) | | requirements, section Targets |
 | random-write throughput and write amplification | not met or not measured, see the known-issues list | `make test_write_target` | requirements, section Targets |
 
