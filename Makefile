@@ -20,6 +20,9 @@ include tools/tools.mk
 
 .PHONY: ci lint test test-top test-map summary run-dirs model mutants mutants-ci clean
 
+# Units whose mutants run in CI
+MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
+
 ci: lint test elab $(if $(strip $(MUTANT_UNITS)),mutants-ci)
 
 clean:
@@ -173,7 +176,6 @@ $(MODELS:%=model-%): model-%:
 # Mutants
 
 UNITS ?=
-MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
 
 mutants:
 	bash dv/mutants/run.sh $(UNITS)

@@ -567,7 +567,8 @@ n   Counter                     Counts
 16  GC_CAS_FAILS                relocation CASes that failed
 17  PROGRAM_FAILS               program operations that failed
 18  ERASE_FAILS                 erase operations that failed
-19  READ_FAILS                  units whose read failed
+19  READ_FAILS                  host and GC units whose read failed (a
+                                failed map page read sets map loss instead)
 20  RETIRED                     superblocks retired
 21  UNKNOWN_COMPLETIONS         completions with no such operation
 22  STALE_DROPS                 completions and metadata beats dropped

@@ -22,15 +22,20 @@ do not fail the run.
   ``test_gc_failures.gc_host_program_fail_with_misses``: the walk of a
   superblock retired after a program failure reads the die group whose
   program failed. The specification says that walk skips the failed die
-  group, and the flash model refuses the read. The allocator's retire
+  group, so the testbench fails the test for each such read, although every
+  other check of these tests passes. The allocator's retire
   report gives only the end of the issued die groups, not which of them
   failed.
-* ``test_write_target.write_target``: host writes stop with no response for
-  200,000 cycles and nothing outstanding on the flash side during the
-  measured window, so the target cannot be judged. Up to that point the
-  write amplification was 1.83, host throughput 73.1% of die program
-  bandwidth divided by that write amplification (the target is 95%), and
-  die time was 73.2% program, 11.2% read, 15.2% erase and 0.5% idle.
+* ``test_gc_failures.gc_erase_fail_read_only``: while erase failures retire
+  superblocks and the pool is held near the reserve, a superblock is erased
+  while it still holds acknowledged data that was never relocated (105 units
+  found missing by the final FLUSH check). This is known data loss, like
+  ``gc_read_erase`` above, and its cause has not been found yet.
+* ``test_write_target.write_target``: host writes stop during the second
+  fill, before the measured window. The pool is empty, GC is active, 31
+  writes wait for 200,000 cycles and the flash side is idle. By then the
+  design had programmed about seven times the pad units that the drive
+  model predicts for the same point, and those pads used up the pool.
 * ``test_gc_wear.gc_wear``: with ``WL_LIMIT`` at 2 and erase counts up to
   30, the cold superblocks are never chosen as wear-leveling victims, so
   wear leveling does not happen. The cause has not been found yet.
@@ -56,11 +61,17 @@ Missed targets and timing
 * The host-mapped read rate and the export time of the requirements are not
   measured, because the host-held map is missing.
 * The random-write throughput and write-amplification target of the
-  requirements is not met: ``make test_write_target`` hangs in its measured
-  window (see failing tests above), and the throughput it saw before that
-  was 73.1% of die program bandwidth divided by the write amplification,
-  against 95%. Erases alone took 15.2% of die time, because the datasheet's
-  15 ms block erase is long against its 1,900 us program.
+  requirements is not measured, because ``make test_write_target`` hangs
+  before its window (see failing tests above). The drive model alone, run
+  on the same workload, finds no steady state with relocation CASes sent
+  in program order (write amplification above 20, because each relocation
+  CAS that misses the cache causes a map writeback), and a write
+  amplification of 5.89 at 68.4% of the bandwidth target when they reach
+  the map grouped by segment. Erases alone take about 16% of die time at
+  the test geometry, because the datasheet's 15 ms block erase is long
+  against its 1,900 us program, so the 95% target cannot be met there as
+  the requirements state it. The order of relocation CASes is not yet
+  specified.
 * While GC runs, the host is held for most cycles at the test geometry.
   Every pad that a map miss asks for in the GC stream adds V to the
   placement credit, and with 16 cache slots over 24 segments such pads are
@@ -84,7 +95,7 @@ Weaknesses
   under map loss, and a later read of that LBA reads an erased or rewritten
   page and answers INTEGRITY.
 * The garbage-collection tests run for many minutes each in the simulator,
-  so they run on Poppy only and CI takes about half an hour.
+  so they run on Poppy only and CI takes about forty minutes.
 * A RAM wrapper's address assertion fired in reset from a random start
   state in the map unit's directory (fixed there). Other units have not been
   checked for the same case with many seeds.

@@ -242,10 +242,11 @@ and the same window, and the test compares the two windows:
 
 The drive model leaves open what the specification leaves open and takes
 these choices: a victim's liveness checks visit segments in ascending order,
-relocation CASes reach the map in program order, the credit restarts at
-zero with each greedy victim, and host placement waits on the credit only
-while the victim still has units to read or place. You run it
-alone, without a simulator, with ``python3 -m model.drive_model`` from
+relocation CASes reach the map in program order, and host placement waits on
+the credit only while the victim still has units to read or place. The drive model reports
+no steady state, and the test fails, when the free pool runs out or more
+than 50,000 units are programmed at a write amplification above 20. You run
+it alone, without a simulator, with ``python3 -m model.drive_model`` from
 ``dv`` (``--help`` lists the workload and model options).
 
 Not built

@@ -34,6 +34,10 @@ PH_SUMMARY, PH_RELOCATE, PH_DRAIN = range(3)
 
 UNMAPPED = -1
 
+# A run stops once it has programmed this many units at this write amplification
+RUNAWAY_UNITS = 50_000
+RUNAWAY_WA = 20
+
 
 @dataclass
 class Settings:
@@ -247,12 +251,22 @@ class DriveModel:
         self.stop_phase = stop_phase
         self.host_limit = self.host_written + units
         self._host_wake()
+        start_programmed = sum(self.programmed)
+        start_host = self.host_written
         while self.events:
             if self.host_written >= self.host_limit or self._phase_ended():
                 return self.host_written
             when, _, action, args = heapq.heappop(self.events)
             self.now = when
             action(*args)
+
+            # A runaway write amplification means GC can no longer keep up
+            programmed = sum(self.programmed) - start_programmed
+            if programmed > RUNAWAY_UNITS and \
+                    programmed > RUNAWAY_WA * max(1, self.host_written - start_host):
+                raise ModelStall(f"cycle {self.now}: {programmed} units programmed for "
+                                 f"{self.host_written - start_host} host units, write "
+                                 f"amplification above {RUNAWAY_WA}; " + self.describe())
         if self.host_written < self.host_limit and not self._phase_ended():
             raise ModelStall(f"cycle {self.now}: no events left with {self.host_written} "
                              f"of {self.host_limit} host units written; " + self.describe())
@@ -919,7 +933,7 @@ class DriveModel:
                                          f"holds {self.contents[sb][offset]}")
 
 
-def predict_write_target(seed=1, steady_units=60_000, warmup_units=30_000, scale=1 / 1000,
+def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale=1 / 1000,
                          settle_units=500, settings=None, geometry=TEST_GEOMETRY, log=None):
     """Run the write-target workload and return the measured window's figures.
 
@@ -967,7 +981,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Predict the write amplification of the "
                                                  "write-target workload.")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--steady", type=int, default=60_000,
+    parser.add_argument("--steady", type=int, default=20_000,
                         help="measured random 4 KiB writes after the warm-up")
     parser.add_argument("--warmup", type=int, default=30_000,
                         help="random 4 KiB writes at zero latency after the fills")

@@ -561,7 +561,10 @@ class NandModel:
                     if key in self.fail_read_units:
                         fail |= 1 << unit
                         content = self.slots.new_garbage()
-                        self.counts["read_fails"] += 1
+                        # READ_FAILS counts host and GC units, and a failed map
+                        # page read shows as map loss instead
+                        if beat.slots[unit].pool != POOL_META:
+                            self.counts["read_fails"] += 1
                     elif key in self.corrupt_read_units:
                         oobs[-1] = Oob(record.oob.kind, record.oob.lba ^ 1)
                 slot = beat.slots[unit]

@@ -75,7 +75,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (about half an hour on eight cores) |
+| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (about forty minutes on eight cores) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make test` | every cocotb test, on both simulators except the long garbage-collection tests (`SIMS=poppy` for one) |
 | `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
