@@ -70,10 +70,10 @@ def read_run(run_dir):
     if passed + failed + known == 0:
         return NO_RESULTS, 0, 1, 0, ["results hold no test case"]
 
-    # Count a nonzero exit with clean results as one more failure, because
-    # the simulator exits nonzero when an assertion of the design fails. A
-    # known failing case accounts for that exit.
-    if status != 0 and not known:
+    # Count a nonzero exit as one more failure, because the simulator exits
+    # nonzero when an assertion of the design fails, and that cannot be told
+    # apart from a known failing case
+    if status != 0:
         notes.append(f"simulator exit {status}, see sim.log")
         failed += 1
     return (FAILED if failed else PASSED), passed, failed, known, notes
