@@ -134,7 +134,7 @@ Port               Dir   Width   Meaning
 ``o_rsp``          out   25      ``hrsp_t``
 ``o_fdesc_valid``  out   1       flash descriptor beat valid
 ``i_fdesc_ready``  in    1       flash descriptor beat ready
-``o_fdesc``        out   245     ``fdesc_t``
+``o_fdesc``        out   246     ``fdesc_t``
 ``i_fcomp_valid``  in    1       flash completion beat valid
 ``o_fcomp_ready``  out   1       flash completion beat ready
 ``i_fcomp``        in    165     ``fcomp_t``
@@ -307,7 +307,7 @@ the final beat.
 ========== ======== ==========================================================
 Field      Bits     Meaning
 ========== ======== ==========================================================
-op         244:243  0 READ, 1 PROGRAM, 2 ERASE, 3 ZERO
+op         245:243  0 READ, 1 PROGRAM, 2 ERASE, 3 ZERO, 4 SLOT_READ
 id         242:235  operation ID, unique among operations in flight
 last       234      last beat of the operation
 die        233:231
@@ -519,10 +519,10 @@ Address  Name              Access Reset        Fields
                                                [7] generation exhausted
 0x010    POOL              RO     0            [10:0] free superblocks,
                                                [26:16] retired superblocks
-0x014    GC_START          RW     4            [9:0] free-pool level that
+0x014    GC_START          RW     see below    [9:0] free-pool level that
                                                starts GC
-0x018    GC_STOP           RW     6            [9:0] free-pool level that stops GC
-0x01C    GC_RESERVE        RW     2            [3:0] superblocks only GC may open
+0x018    GC_STOP           RW     see below    [9:0] free-pool level that stops GC
+0x01C    GC_RESERVE        RW     see below    [3:0] superblocks only GC may open
 0x020    WL_LIMIT          RW     64           [15:0] erase-count spread that
                                                allows a wear-leveling move
 0x024    WL_INTERVAL       RW     8            [7:0] greedy victims between two
@@ -533,11 +533,27 @@ Address  Name              Access Reset        Fields
                                                a reload hint
 0x030    EPOCH             RO     0            [15:0] current key epoch
 0x034    GENERATION        RO     0            [15:0] next generation
+0x038    GC_LOW            RW     see below    [9:0] free-pool level at or
+                                               below which host placement
+                                               waits while GC has work
 0x040    KEY0 to KEY7      WO     0            staging key, KEY0 [31:24] is
                                                key byte 0
 0x060    KEY_NONCE         WO     0            staging nonce
 0x100    counters          RO     0            see below
 ======== ================= ====== ============ ===================================
+
+The reset values of the pool thresholds follow ``MAP_PAGE_UNITS`` (written
+``M`` below), so that the reserve holds one victim's relocations and the map
+pages they can dirty.
+
+============ ==================== ========== ==========
+Register     Reset value          Full       Test
+============ ==================== ========== ==========
+GC_RESERVE   2 + M                6          3
+GC_LOW       GC_RESERVE + 1 + M   11         5
+GC_START     GC_LOW + 1           12         6
+GC_STOP      GC_LOW + 3           14         8
+============ ==================== ========== ==========
 
 Each counter is 48 bits wide, so none wraps within a day at full rate, and
 takes two words: the low word at ``0x100 + 8n`` and the high word at

@@ -105,6 +105,7 @@ module cfl_csr
   localparam logic [5:0] WORD_HINT_THRESHOLD = 6'd11;
   localparam logic [5:0] WORD_EPOCH = 6'd12;
   localparam logic [5:0] WORD_GENERATION = 6'd13;
+  localparam logic [5:0] WORD_GC_LOW = 6'd14;
   localparam logic [5:0] WORD_KEY0 = 6'd16;
   localparam logic [5:0] WORD_KEY7 = 6'd23;
   localparam logic [5:0] WORD_KEY_NONCE = 6'd24;
@@ -119,9 +120,13 @@ module cfl_csr
   localparam int KEY_WORDS = KEY_W / APB_DATA_W;
 
   // Reset values of the configuration registers
-  localparam logic [SB_W-1:0] GC_START_RESET = SB_W'(4);
-  localparam logic [SB_W-1:0] GC_STOP_RESET = SB_W'(6);
-  localparam logic [3:0] GC_RESERVE_RESET = 4'd2;
+  // Hold one victim's relocations and the map pages they can dirty
+  localparam int GC_RESERVE_LEVEL = 2 + MAP_PAGE_UNITS;
+  localparam int GC_LOW_LEVEL = GC_RESERVE_LEVEL + 1 + MAP_PAGE_UNITS;
+  localparam logic [3:0] GC_RESERVE_RESET = 4'(GC_RESERVE_LEVEL);
+  localparam logic [SB_W-1:0] GC_LOW_RESET = SB_W'(GC_LOW_LEVEL);
+  localparam logic [SB_W-1:0] GC_START_RESET = SB_W'(GC_LOW_LEVEL + 1);
+  localparam logic [SB_W-1:0] GC_STOP_RESET = SB_W'(GC_LOW_LEVEL + 3);
   localparam logic [ECOUNT_W-1:0] WL_LIMIT_RESET = ECOUNT_W'(64);
   localparam logic [7:0] WL_INTERVAL_RESET = 8'd8;
   localparam logic [7:0] AGING_LIMIT_RESET = 8'd8;
@@ -284,6 +289,11 @@ module cfl_csr
           writable = 1'b1;
           read_data[3:0] = cfg_r.gc_reserve;
         end
+        WORD_GC_LOW: begin
+          readable = 1'b1;
+          writable = 1'b1;
+          read_data[SB_W-1:0] = cfg_r.gc_low;
+        end
         WORD_WL_LIMIT: begin
           readable = 1'b1;
           writable = 1'b1;
@@ -368,6 +378,7 @@ module cfl_csr
     if (!i_rst_n) begin
       cfg_r.gc_start <= GC_START_RESET;
       cfg_r.gc_stop <= GC_STOP_RESET;
+      cfg_r.gc_low <= GC_LOW_RESET;
       cfg_r.gc_reserve <= GC_RESERVE_RESET;
       cfg_r.wl_limit <= WL_LIMIT_RESET;
       cfg_r.wl_interval <= WL_INTERVAL_RESET;
@@ -378,6 +389,7 @@ module cfl_csr
         WORD_GC_START:       cfg_r.gc_start <= i_pwdata[SB_W-1:0];
         WORD_GC_STOP:        cfg_r.gc_stop <= i_pwdata[SB_W-1:0];
         WORD_GC_RESERVE:     cfg_r.gc_reserve <= i_pwdata[3:0];
+        WORD_GC_LOW:         cfg_r.gc_low <= i_pwdata[SB_W-1:0];
         WORD_WL_LIMIT:       cfg_r.wl_limit <= i_pwdata[ECOUNT_W-1:0];
         WORD_WL_INTERVAL:    cfg_r.wl_interval <= i_pwdata[7:0];
         WORD_AGING_LIMIT:    cfg_r.aging_limit <= i_pwdata[7:0];

@@ -201,6 +201,7 @@ module cfl_map_dir
         end
         UPDATE_WRITE: begin
           update_state_r    <= UPDATE_DELTA;
+          delta_r.map_page  <= 1'b0;
           delta_r.dec_valid <= ram_rdata.written;
           delta_r.dec_sb    <= ram_rdata.ppa.sb;
           delta_r.inc_valid <= 1'b1;

@@ -295,6 +295,7 @@ module cfl_map_pipe
 
   always_comb begin
     if (present_pipe) begin
+      o_vdelta.map_page  = 1'b0;
       o_vdelta.dec_valid = c_old_mapped;
       o_vdelta.dec_sb    = old_sb;
       o_vdelta.inc_valid = c_new_mapped;

@@ -39,6 +39,7 @@ package cfl_pkg;
   localparam int WBI_W = 8;
   localparam int OPID_W = 8;
   localparam int GID_W = 6;
+  localparam int PROG_GROUPS = 2 ** GID_W;
   localparam int SEG_W = 15;
   localparam int CACHE_SLOTS = 16;
   localparam int MSHRS = 8;
@@ -61,6 +62,7 @@ package cfl_pkg;
   localparam int MSLOT_SUMMARY_BASE = 16;
   localparam int MSLOT_PAD = 19;
   localparam int MSLOT_GC_SUMMARY_BASE = 20;
+  localparam int MSLOT_MAP_SUMMARY = 22;
 
   // Stream beats
   localparam int BEAT_W = 128;
@@ -120,11 +122,12 @@ package cfl_pkg;
   } bslot_t;
 
   // Flash descriptor, one beat per plane page
-  typedef enum logic [1:0] {
-    FOP_READ    = 2'd0,
-    FOP_PROGRAM = 2'd1,
-    FOP_ERASE   = 2'd2,
-    FOP_ZERO    = 2'd3
+  typedef enum logic [2:0] {
+    FOP_READ      = 3'd0,
+    FOP_PROGRAM   = 3'd1,
+    FOP_ERASE     = 3'd2,
+    FOP_ZERO      = 3'd3,
+    FOP_SLOT_READ = 3'd4
   } fop_e;
 
   typedef struct packed {
@@ -237,8 +240,9 @@ package cfl_pkg;
     logic             ok;
   } cas_rsp_t;
 
-  // Valid-count change
+  // Valid-count change, or a map page count change when map_page is set
   typedef struct packed {
+    logic                map_page;
     logic                dec_valid;
     logic [SB_W-1:0]     dec_sb;
     logic                inc_valid;
@@ -250,6 +254,7 @@ package cfl_pkg;
   typedef struct packed {
     logic [BEAT_W-1:0]      data;
     logic                   last;
+    logic                   forced;
     logic [SEG_W-1:0]       segment;
     logic [META_SLOT_W-1:0] mslot;
   } wbk_beat_t;
@@ -379,6 +384,7 @@ package cfl_pkg;
     logic [7:0]           aging_limit;
     logic [SB_W-1:0]      gc_start;
     logic [SB_W-1:0]      gc_stop;
+    logic [SB_W-1:0]      gc_low;
     logic [3:0]           gc_reserve;
     logic [ECOUNT_W-1:0]  wl_limit;
     logic [7:0]           wl_interval;

@@ -17,6 +17,7 @@
 #define CFL_HINT_THRESHOLD      0x02Cu
 #define CFL_EPOCH               0x030u
 #define CFL_GENERATION          0x034u
+#define CFL_GC_LOW              0x038u
 #define CFL_KEY(n)              (0x040u + 4u * (n))
 #define CFL_KEY_WORDS           8u
 #define CFL_KEY_NONCE           0x060u
@@ -74,9 +75,11 @@
 #define CFL_GENERATION_MASK             0x0000FFFFu
 
 /* Configuration reset values */
-#define CFL_GC_START_RESET              4u
-#define CFL_GC_STOP_RESET               6u
-#define CFL_GC_RESERVE_RESET            2u
+/* The pool thresholds reset from the map page size in units (m) */
+#define CFL_GC_RESERVE_RESET(m)         (2u + (m))
+#define CFL_GC_LOW_RESET(m)             (CFL_GC_RESERVE_RESET(m) + 1u + (m))
+#define CFL_GC_START_RESET(m)           (CFL_GC_LOW_RESET(m) + 1u)
+#define CFL_GC_STOP_RESET(m)            (CFL_GC_LOW_RESET(m) + 3u)
 #define CFL_WL_LIMIT_RESET              64u
 #define CFL_WL_INTERVAL_RESET           8u
 #define CFL_AGING_LIMIT_RESET           8u

@@ -34,20 +34,30 @@ REG_AGING_LIMIT = 0x028
 REG_HINT_THRESHOLD = 0x02C
 REG_EPOCH = 0x030
 REG_GENERATION = 0x034
+REG_GC_LOW = 0x038
 REG_KEY0 = 0x040
 REG_KEY_NONCE = 0x060
 REG_COUNTERS = 0x100
 ID_VALUE = 0x43464C31
 
-READ_WRITE_REGISTERS = {
-    REG_GC_START: (4, 0x3FF),
-    REG_GC_STOP: (6, 0x3FF),
-    REG_GC_RESERVE: (2, 0xF),
-    REG_WL_LIMIT: (64, 0xFFFF),
-    REG_WL_INTERVAL: (8, 0xFF),
-    REG_AGING_LIMIT: (8, 0xFF),
-    REG_HINT_THRESHOLD: (1024, 0x1FFF),
-}
+
+
+def read_write_registers(map_page_units):
+    """Return {address: (reset value, writable mask)} for one geometry."""
+    reserve = 2 + map_page_units
+    low = reserve + 1 + map_page_units
+    return {
+        REG_GC_START: (low + 1, 0x3FF),
+        REG_GC_STOP: (low + 3, 0x3FF),
+        REG_GC_RESERVE: (reserve, 0xF),
+        REG_GC_LOW: (low, 0x3FF),
+        REG_WL_LIMIT: (64, 0xFFFF),
+        REG_WL_INTERVAL: (8, 0xFF),
+        REG_AGING_LIMIT: (8, 0xFF),
+        REG_HINT_THRESHOLD: (1024, 0x1FFF),
+    }
+
+
 READ_ONLY_REGISTERS = [REG_ID, REG_GEOMETRY, REG_STATUS, REG_POOL, REG_EPOCH, REG_GENERATION]
 WRITE_ONLY_REGISTERS = [REG_CTRL] + [REG_KEY0 + 4 * index for index in range(8)] + [REG_KEY_NONCE]
 

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 L2P_UNMAPPED, L2P_MAPPED, L2P_BUFFERED, L2P_LOST = range(4)
 OOB_DATA, OOB_MAP, OOB_SUMMARY, OOB_PAD = range(4)
 POOL_HOST, POOL_GC, POOL_META = range(3)
-FOP_READ, FOP_PROGRAM, FOP_ERASE, FOP_ZERO = range(4)
+FOP_READ, FOP_PROGRAM, FOP_ERASE, FOP_ZERO, FOP_SLOT_READ = range(5)
 FCK_READ, FCK_TAKEN, FCK_DONE = range(3)
 HOP_READ, HOP_WRITE, HOP_UNMAP, HOP_FLUSH, HOP_HMREAD, HOP_EXPORT, HOP_DEACTIVATE, HOP_ILLEGAL = range(8)
 (ST_OK, ST_INVALID, ST_MEDIA_ERROR, ST_INTEGRITY, ST_READ_ONLY, ST_NO_SLOT, ST_ROTATE_KEY,
@@ -15,7 +15,7 @@ HOP_READ, HOP_WRITE, HOP_UNMAP, HOP_FLUSH, HOP_HMREAD, HOP_EXPORT, HOP_DEACTIVAT
 OP_NAMES = ["READ", "WRITE", "UNMAP", "FLUSH", "HMREAD", "EXPORT", "DEACTIVATE", "ILLEGAL"]
 STATUS_NAMES = ["OK", "INVALID", "MEDIA_ERROR", "INTEGRITY", "READ_ONLY", "NO_SLOT",
                 "ROTATE_KEY", "UNSUPPORTED", "8", "9", "10", "11", "12", "13", "14", "15"]
-FOP_NAMES = ["READ", "PROGRAM", "ERASE", "ZERO"]
+FOP_NAMES = ["READ", "PROGRAM", "ERASE", "ZERO", "SLOT_READ"]
 FCK_NAMES = ["READ", "TAKEN", "DONE", "3"]
 
 UNITS_PER_PAGE = 4
@@ -38,7 +38,7 @@ PPA_W = 28
 L2P_W = 32
 OOB_W = 29
 BSLOT_W = 14
-FDESC_W = 245
+FDESC_W = 246
 FCOMP_W = 165
 HCMD_W = 184
 HRSP_W = 25
@@ -78,7 +78,7 @@ PPA = Layout("ppa_t", [("sb", 10), ("page", 11), ("die", 3), ("plane", 2), ("uni
 L2P = Layout("l2p_t", [("kind", 2), ("reserved", 2), ("value", 28)])
 OOB = Layout("oob_t", [("kind", 2), ("lba", 27)])
 BSLOT = Layout("bslot_t", [("pool", 2), ("index", 12)])
-FDESC = Layout("fdesc_t", [("op", 2), ("id", 8), ("last", 1), ("die", 3), ("plane", 2),
+FDESC = Layout("fdesc_t", [("op", 3), ("id", 8), ("last", 1), ("die", 3), ("plane", 2),
                            ("sb", 10), ("page", 11), ("unit_mask", 4), ("seq", 32),
                            ("slot", 4 * BSLOT_W), ("oob", 4 * OOB_W)])
 FCOMP = Layout("fcomp_t", [("id", 8), ("kind", 2), ("last", 1), ("plane", 2), ("fail", 4),

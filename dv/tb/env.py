@@ -11,7 +11,7 @@ from cocotb_bus.bus import Bus
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT, REG_GC_RESERVE,
+from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT, REG_GC_LOW, REG_GC_RESERVE,
                              REG_GC_START, REG_GC_STOP, REG_GEOMETRY, REG_ID, REG_POOL,
                              REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
                              counter_address)
@@ -26,7 +26,8 @@ CLOCK_PERIOD_PS = 2778
 
 REGISTER_NAMES = {"gc_start": REG_GC_START, "gc_stop": REG_GC_STOP,
                   "gc_reserve": REG_GC_RESERVE, "wl_limit": REG_WL_LIMIT,
-                  "wl_interval": REG_WL_INTERVAL, "aging_limit": REG_AGING_LIMIT}
+                  "gc_low": REG_GC_LOW, "wl_interval": REG_WL_INTERVAL,
+                  "aging_limit": REG_AGING_LIMIT}
 
 
 class TestbenchError(AssertionError):

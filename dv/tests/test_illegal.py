@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import Timer
 
-from model.cfl_model import (READ_ONLY_REGISTERS, READ_WRITE_REGISTERS, REG_EPOCH,
+from model.cfl_model import (READ_ONLY_REGISTERS, read_write_registers, REG_EPOCH,
                              REG_CTRL, REG_GC_START, REG_GENERATION, WRITE_ONLY_REGISTERS, counter_address)
 from model.encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_ILLEGAL,
                              HOP_READ, HOP_UNMAP, HOP_WRITE, OP_NAMES, ST_INVALID)
@@ -131,7 +131,8 @@ async def register_errors(dut):
             env.fail(f"register {address:#05x} is {seen:#x} with no key loaded")
 
     # Reset values and a write-read of each read-write register
-    for address, (reset_value, mask) in READ_WRITE_REGISTERS.items():
+    registers = read_write_registers(env.geometry.map_page_units)
+    for address, (reset_value, mask) in registers.items():
         seen = await env.read_register(address)
         if seen != reset_value:
             env.fail(f"register {address:#05x} resets to {seen:#x}, expected {reset_value:#x}")
@@ -153,13 +154,13 @@ async def register_errors(dut):
         await env.write_register(address, 0x5A5A5A5A, error=True)
     for address in WRITE_ONLY_REGISTERS:
         await env.read_register(address, error=True)
-    for address in [0x038, 0x03C, 0x064, 0x0FC, counter_address(29), 0xFFC]:
+    for address in [0x03C, 0x064, 0x0FC, counter_address(29), 0xFFC]:
         await env.read_register(address, error=True)
         await env.write_register(address, 1, error=True)
     for strobe in (0x0, 0x1, 0x7, 0xE):
         await env.write_register(REG_GC_START, 9, strobe=strobe, error=True)
     seen = await env.read_register(REG_GC_START)
-    if seen != READ_WRITE_REGISTERS[REG_GC_START][0]:
+    if seen != registers[REG_GC_START][0]:
         env.fail(f"GC_START is {seen} after failed writes")
     await env.check_identity()
 
