@@ -40,6 +40,8 @@ package cfl_pkg;
   localparam int OPID_W = 8;
   localparam int GID_W = 6;
   localparam int PROG_GROUPS = 2 ** GID_W;
+  localparam int DGROUP_W = PAGE_W + DIE_W;
+  localparam int RETIRE_FAILS = 4;
   localparam int SEG_W = 15;
   localparam int CACHE_SLOTS = 16;
   localparam int MSHRS = 8;
