@@ -37,6 +37,9 @@ Parameter           Meaning                       Full       Test
 ``COLD_STREAM_EN``  cold stream present           1          1
 =================== ============================= ========== =======
 
+``SUPERBLOCKS`` is a power of two, and ``MAP_PAGE_UNITS`` is
+``SEG_ENTRIES / 1024``, because one 4 KiB unit holds 1,024 L2P entries.
+
 A page holds four 4 KiB units. A superblock is one block index on every
 plane of every die. A die group is every plane page of one die at one page
 index (16 units at full size, 8 at the test geometry). Within a superblock
@@ -112,7 +115,8 @@ Metadata slots  Use
 16, 17, 18      summary of the host, GC and cold stream
 19              pad data (content is never read back)
 20, 21          summary reads of the garbage collector
-22 to 31        unused
+22              summary of the map stream
+23 to 31        unused
 =============== ============================================================
 
 Host interface
@@ -329,15 +333,27 @@ superblock and page, and so are GC reads, but never reads of different
 classes, and never map reads. A ZERO has one beat with ``unit_mask`` 1 and
 the destination in slot 0.
 
+A SLOT_READ copies a map page from one metadata slot to another. It has
+one beat with ``last`` 1, and ``die``, ``plane``, ``sb``, ``page``,
+``unit_mask``, ``seq``, ``oob`` and slots 2 and 3 zero. Slot 0 is the
+destination, ``{POOL_META, mslot * 4}`` with the metadata slot of the MSHR
+that fills, and slot 1 is the source, ``{POOL_META, mslot * 4}`` with the
+metadata slot of the writeback in flight. The block offers a SLOT_READ only
+after the last beat of the source slot's page has been accepted on the
+metadata out stream, and sends nothing more into the source slot until the
+SLOT_READ has completed.
+
 Sequence numbers start at 1 after reset and rise by one per die group in
 placement order. Programs of different dies can leave in another order, so
 the numbers rise strictly only within one die.
 
 The flash side executes the operations of one die in the order they were
-issued, except ZERO, which it completes without a die. The block keeps at
-most two operations outstanding per die, so the next one is queued while the
-current one runs. Programs of one die leave in placement order, and no
-program of a block leaves before the erase of that block has completed.
+issued, except ZERO and SLOT_READ, which it answers from its buffers without
+a die access and without taking die time. They bypass the die queues of the
+block as well. The block keeps at most two other operations outstanding per
+die, so the next one is queued while the current one runs. Programs of one
+die leave in placement order, and no program of a block leaves before the
+erase of that block has completed.
 
 Each die chooses its next operation by class: host read, map read, GC read,
 program, erase. Every class keeps a skip count, which rises each time the die
@@ -357,6 +373,9 @@ READ        one ``FCK_READ`` beat per plane page of the descriptor, in its
             order, ``last`` on the final one, each with ``plane``, the four
             units' ``oob`` and ``fail`` bits, and ``seq``
 ZERO        one ``FCK_READ`` beat, ``last`` 1, ``fail`` zero
+SLOT_READ   the source slot's page on the metadata in stream with
+            ``i_min_tid`` set to the destination slot, then one ``FCK_READ``
+            beat, ``last`` 1, ``fail`` zero
 PROGRAM     one ``FCK_TAKEN`` beat once the die has taken every slot's data,
             then one ``FCK_DONE`` beat with ``fail[0]``, both with ``last`` 1
 ERASE       one ``FCK_DONE`` beat with ``fail[0]``, ``last`` 1
@@ -396,13 +415,16 @@ Word          Content
 1,023         ``{2'd2, 10'd0, sb, group}``
 ============= ================================================================
 
-A map read's page arrives on the metadata in stream, ``i_min_tid`` naming the
-slot, all of it before the read's completion. Pages of different slots may
-interleave their beats. Beats of slots 20 and 21 (summary reads of the
-garbage collector) are forwarded to ``cfl_gc`` through a two-beat buffer,
-and ``o_min_tready`` is low for such a beat while that buffer is full. Beats for a slot that has no
-map read outstanding are dropped and counted as stale. A read that completes
-without failure but with beats missing is treated as a failed map read.
+The page of a map read or a SLOT_READ arrives on the metadata in stream,
+``i_min_tid`` naming the destination slot, all of it before the
+completion. A SLOT_READ's page has the layout of a map page
+(``SEG_ENTRIES / 4`` beats). Pages of different slots may interleave their
+beats. Beats of slots 20 and 21 (summary reads of the garbage collector)
+are forwarded to ``cfl_gc`` through a two-beat buffer, and ``o_min_tready``
+is low for such a beat while that buffer is full. Beats for a slot that has
+no map read or SLOT_READ outstanding are dropped and counted as stale. A
+map read or SLOT_READ that completes with a fail bit, or without failure
+but with beats missing, is a failed map read.
 
 Flash idle and reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -432,7 +454,18 @@ block erase                  15 ms        5,400,000
 
 Data taken follows a program descriptor after the transfer of its slots,
 16 KiB per plane page at 667 MT/s on an 8-bit bus (24.6 us, or 8,844 cycles,
-per plane page). A test may scale every time by one common factor and states it.
+per plane page). ZERO and SLOT_READ are answered at once in both modes, from
+the model's copy of the slots, and take no die time.
+
+A test block has 32 pages instead of 1,152, so with the datasheet's erase
+time an erase would take about a fifth of die time at the test geometry,
+where the product spends under 1%. The write-target test therefore sets the
+block erase time to 15 ms x ``PAGES`` / 1,152 (416.7 us, or 150,000
+cycles, at the test geometry), so that an erase costs the same die time per
+programmed page as in the product. Its read and program times are those of
+the table. It also reports its figures with the unscaled erase time,
+labelled as such. Every other test with timing uses the table as it stands.
+A test may scale every time by one common factor and states it.
 
 Host-held map
 -------------
@@ -522,7 +555,8 @@ Address  Name              Access Reset        Fields
 0x014    GC_START          RW     see below    [9:0] free-pool level that
                                                starts GC
 0x018    GC_STOP           RW     see below    [9:0] free-pool level that stops GC
-0x01C    GC_RESERVE        RW     see below    [3:0] superblocks only GC may open
+0x01C    GC_RESERVE        RW     see below    [3:0] free superblocks that the
+                                               host stream never takes
 0x020    WL_LIMIT          RW     64           [15:0] erase-count spread that
                                                allows a wear-leveling move
 0x024    WL_INTERVAL       RW     8            [7:0] greedy victims between two
@@ -591,8 +625,10 @@ n   Counter                     Counts
                                 before flash idle
 23  BUSY_TAG_DROPS              commands dropped for a busy tag
 24  INTEGRITY_ERRORS            units with an integrity error
-25  MAP_LOSS_CLEARED            leftover valid counts cleared under map loss
-26  MAP_READS                   map page reads issued
+25  MAP_LOSS_CLEARED            victims whose leftover count was cleared
+                                under map loss
+26  MAP_READS                   map page READ descriptors issued (a
+                                SLOT_READ is not counted)
 27  MAP_WRITEBACKS              map pages streamed out for writeback
 28  INVALID_COMMANDS            commands answered with INVALID
 === =========================== ===============================================
@@ -600,106 +636,200 @@ n   Counter                     Counts
 Placement
 ---------
 
-Three streams place units: the host stream (write-buffer entries in
-allocation order), the GC stream (map pages and relocations) and the cold
-stream (wear-leveling moves, or the GC stream when ``COLD_STREAM_EN`` is 0).
-Each stream fills its open superblock in offset order.
+Four streams place units, each into its own open superblock in offset
+order:
+
+====== ====== ==============================================================
+Index  Stream Units
+====== ====== ==============================================================
+0      host   host data, in write-buffer allocation order
+1      GC     data relocated from greedy and retirement victims, and
+              wear-leveling moves when ``COLD_STREAM_EN`` is 0
+2      cold   wear-leveling moves (the stream is absent when
+              ``COLD_STREAM_EN`` is 0)
+3      map    every map page, written back on eviction or forced by GC
+====== ====== ==============================================================
+
+Each stream also places the summaries of its own superblocks and the pads
+of its own die groups. Map pages have a stream of their own because they
+die fast. Every segment is written back again and again, so map superblocks
+become nearly empty and cost little to collect, while GC superblocks stay
+dense with long-lived data.
 
 Every superblock is cut into summary groups of 1,024 offsets. The last
 offset of each group, and the last offset of the superblock, hold a summary
 unit that lists the other units of its group. At the test geometry a
 superblock is one group, and its summary sits at offset 511. A die group
 that contains a summary offset is programmed once the summary has been
-streamed out.
+streamed out through the stream's summary slot (section Encodings).
 
-A map page is placed whole in one stream. When ``MAP_PAGE_UNITS`` is 4, a
-map page fills one whole plane page. If the write point is not at unit 0 of
-a plane page, the rest of that plane page is padded first, and a plane page
-that holds a summary offset is padded instead of being used for a map page.
-A map page is therefore never split across plane pages or superblocks, and
-its directory entry and valid count cover every unit of it.
+A map page is placed whole in one plane page that holds no summary offset.
+When ``MAP_PAGE_UNITS`` is 4, a map page fills one whole plane page. If the
+write point is not at unit 0 of a plane page, the rest of that plane page
+is padded first, and a plane page that holds a summary offset is padded
+instead of being used for a map page. A map page is therefore never split
+across plane pages or superblocks, and its directory entry and map page
+count cover every unit of it.
 
 Anything that waits on a placed but unprogrammed unit asks for its die group
-to be padded, in whichever stream it is: a parked read, a flush, an MSHR
-waiting on a writeback, a superblock waiting to close, and a GC victim
-waiting on the programs of its relocations or of a forced map writeback. Pad units have
-OOB PAD and point at metadata slot 19.
+to be padded, in whichever stream it is: a parked read, a flush, a
+superblock waiting to close, a GC victim waiting on the programs of its
+relocations or of a forced map writeback, and the map pipeline waiting for
+a free writeback table entry. A miss never asks for a pad (section Map
+cache). Pad units have OOB PAD and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
 count zero. The block keeps the first two superblocks of the pool erased
 ahead, head first and die 0 first, so that no stream waits for an erase. A
-stream that needs a superblock takes the pool head once it is erased, with
-the GC stream first, then the cold stream, then the host stream. A summary
-group's summary is streamed out while its stream pauses, and a stream's next
-summary waits until the program of the previous one is done, because both
-use the stream's own metadata slot. The host stream never takes one while the
-pool holds ``GC_RESERVE`` or fewer superblocks, which only the GC and cold
-streams may use.
+stream that needs a superblock takes the pool head once it is erased, in
+the order map, GC, cold, host. The host stream never takes one while the
+pool holds ``GC_RESERVE`` or fewer superblocks, which only the map, GC and
+cold streams may use. A summary group's summary is streamed out while its
+stream pauses, and a stream's next summary waits until the program of the
+previous one is done, because both use the stream's own metadata slot.
 
 A superblock is CLOSED once every offset of it is placed, every die group
-of it has been programmed without failure, and every host unit programmed in
-it has had its commit CAS answered. Relocation CASes and directory updates
-are not waited for, because ``cfl_gc`` answers for its own. Only CLOSED
-superblocks are GC candidates. Each superblock has an 18-bit valid count,
-equal to the number of L2P entries that point into it plus ``MAP_PAGE_UNITS``
-for every directory entry that points into it.
+of it has been programmed without failure, every host unit programmed in it
+has had its commit CAS answered, and every map page programmed in it has
+had its directory update. Relocation CASes are not waited for, because
+``cfl_gc`` chooses no victim until every relocation CAS of the one before
+has been answered. Only CLOSED superblocks are GC candidates.
+
+Each superblock keeps two counts. Its 18-bit valid count equals the number
+of L2P entries that point into it, and its map page count equals the number
+of directory entries that point into it. Its V, the figure that ``cfl_gc``
+receives and sorts by, is the valid count plus ``MAP_PAGE_UNITS`` times the
+map page count.
 
 The block becomes read-only when the usable superblocks times the data units
 per superblock fall below ``USER_LBAS + SEGMENTS * MAP_PAGE_UNITS +
 (GC_RESERVE + open streams + 1) * data units per superblock``, where the
-open streams are three, or two without the cold stream, and a superblock's
-data units exclude its summary units. WRITE and UNMAP then complete with
-READ_ONLY, and reads go on.
+open streams are four, or three without the cold stream, and a
+superblock's data units exclude its summary units. At the test geometry
+with the reset value of ``GC_RESERVE`` this happens when eight superblocks
+have been retired, or nine without the cold stream. WRITE and UNMAP then
+complete with READ_ONLY, and reads go on.
 
 Map cache
 ---------
 
 The map cache holds 16 segments. A lookup that misses allocates one of
-eight MSHRs, or merges into the MSHR for its segment. A segment whose
-directory entry has never been written is filled with UNMAPPED without a
-flash read. A dirty victim is streamed out as a writeback and placed in the
-GC stream, and the cache slot is free as soon as the copy is out. A miss to
-a segment whose writeback is in flight asks for the writeback's die group to
-be padded and waits until its program is done and the directory updated,
-then reads the new page.
+eight MSHRs, or merges into the MSHR for its segment. A dirty victim is
+streamed out as a writeback, which takes a writeback table entry and its
+metadata slot and is placed in the map stream. The cache slot is free as
+soon as the copy is out. Each miss streams out its own dirty victim before
+it fills, in one of three ways:
+
+* a segment with a writeback in flight (an entry in the writeback table) is
+  filled by a SLOT_READ from that writeback's metadata slot, without a die
+  access,
+* a segment whose directory entry has never been written is filled with
+  UNMAPPED without a flash access,
+* any other segment is filled by a map page READ at the directory's PPA.
+
+A miss therefore never waits on a program and never asks for a pad, and the
+map stream's die groups are programmed full, whatever the flash timing. A
+fill whose read or SLOT_READ fails is a failed map read (section Failures).
+
+A writeback is done when ``cfl_alloc`` reports its program done. The
+directory entry is then set to the new PPA, the old superblock's map page
+count loses one and the new superblock's gains one. The writeback table
+entry, and with it its metadata slot, is freed once its program is done,
+the directory is updated and no SLOT_READ of it is outstanding. At most one
+writeback of a segment is in flight, so a segment filled by a SLOT_READ and
+dirtied again is not chosen as a victim until its earlier writeback is
+done.
 
 Replacement is exact LRU over the 16 cache slots. The recency order is
 updated, in the map pipeline's order, by every request that enters stage B
 (hits and replayed waiters). A fill makes no update of its own, because its
 first replayed waiter does. The victim is the lowest-numbered invalid slot
 that no MSHR holds, else the least recently used resident slot that no MSHR
-holds. A slot is held from its choice as a victim until its MSHR is freed.
-Clean and dirty slots are treated alike. A slot filled with LOST entries
-after a failed map read is dirty, so that its entries are written back
-rather than lost on eviction.
+holds, whose forced copy is not in flight (section Garbage collection
+between units), and that is not dirty while a writeback of its segment is
+in flight. A slot is held from its choice as a victim until its MSHR is
+freed. Clean and dirty slots are otherwise treated alike. A slot filled
+with LOST entries after a failed map read is dirty, so that its entries are
+written back rather than lost on eviction.
 
 Garbage collection and pacing
 -----------------------------
 
 GC starts when the free pool falls to ``GC_START`` and stops when it
-reaches ``GC_STOP``. The victim is a superblock marked for retirement if
-there is one, else a wear-leveling candidate when the erase-count spread
-exceeds ``WL_LIMIT`` and at least ``WL_INTERVAL`` greedy victims have been
-taken since the last wear-leveling move and the pool is above
-``GC_RESERVE``, else the CLOSED superblock with the fewest valid units
-(lowest index on a tie).
+reaches ``GC_STOP``. It takes one victim at a time, chosen in this order:
 
-Pacing runs on a placement credit. When a greedy victim is chosen with V
-live units of U data positions, the credit is cleared, and then every unit
-placed in any stream that is not a relocation (host data, map page,
-summary, pad) adds V to the credit, and every relocation removes ``U - V``.
-Host placement waits while the credit is positive and GC has work. A
-wear-leveling or retire victim adds nothing to the credit. Map writebacks,
-summaries, pads and host units placed again after a failure are never held
-by the credit. The wear-leveling spread is strict (maximum minus minimum
-erase count above ``WL_LIMIT``), and the greedy victims since the last
-wear-leveling move are counted up to 255.
+1. a superblock marked for retirement,
+2. the least-erased CLOSED superblock (wear leveling), when the erase-count
+   spread (maximum minus minimum erase count) is above ``WL_LIMIT``, the
+   pool holds more than ``GC_LOW`` superblocks, and at least
+   ``WL_INTERVAL`` greedy victims have been taken since the last
+   wear-leveling move,
+3. the CLOSED superblock with the smallest V, lowest index on a tie
+   (greedy).
 
-A relocation commits by CAS(LBA, old PPA -> new PPA) after its program is
-done. A failed CAS means the host overwrote the LBA, and the copy is dead.
-A victim is erased once its valid count is zero and every read that
-resolved a PPA into it has completed.
+The greedy victims since the last wear-leveling move are counted from zero
+after reset, up to 255. Because a fully live cold superblock frees no space,
+wear leveling is limited this way so that it never holds host writes for
+long.
+
+Pacing runs on a placement credit. When a victim is chosen, the credit is
+cleared. While a greedy victim with V live units of U data positions is in
+progress, every unit placed in any stream adds V to the credit or removes
+``U - V``:
+
+=================================================== ========================
+Placed unit                                         Credit
+=================================================== ========================
+relocated data unit, in any stream                  removes ``U - V``
+unit of a forced writeback (``wbk_beat_t.forced``)  removes ``U - V``
+host data unit, map page unit written back on       adds V
+eviction, summary, pad
+=================================================== ========================
+
+A wear-leveling or retirement victim leaves the credit at zero. GC has work
+from the choice of a victim until its release. Host placement waits while
+GC has work and either the credit is positive or the pool holds ``GC_LOW``
+or fewer superblocks. The credit alone cannot keep the pool level, because
+a data victim whose relocations dirty many segments causes more map
+writebacks than it frees, and a wear-leveling or retirement victim frees
+nothing. The pool term then holds the host until the following victims,
+mostly nearly empty map superblocks, have repaid the deficit. Map
+writebacks, summaries, pads and host units placed again after a program
+failure are never held.
+
+A live data unit is read, placed in the GC stream (the cold stream for a
+wear-leveling move) and committed by CAS(LBA, old PPA -> new PPA). A live
+map page is relocated by forcing its segment's writeback into the map
+stream. ``cfl_gc`` commits a summary group's relocations once every one of
+them has been programmed, segment by segment, in the reverse of the order
+in which the group's liveness checks visited the segments, so that the
+segments checked last are still resident for the first commits. The
+pending table holds two groups. A failed CAS means the host overwrote the
+LBA, and the copy is dead.
+
+After its last CAS has been answered, ``cfl_gc`` asks ``cfl_alloc`` for the
+victim's V (section Garbage collection between units) and then decides:
+
+====================================================== ====================
+Victim                                                 Release
+====================================================== ====================
+marked for retirement                                  retire
+V is 0                                                 erase
+V above 0, a unit of its walk could not be read        retire
+V above 0, map loss set                                clear the leftover
+                                                       counts, count it in
+                                                       ``MAP_LOSS_CLEARED``,
+                                                       erase
+V above 0 otherwise                                    retire (a design
+                                                       error, asserted)
+====================================================== ====================
+
+The first row that applies decides. Before an erase release, ``cfl_gc``
+flips the read epoch and waits until every read that resolved a PPA into
+the victim has completed. A retired superblock is never erased. Its
+unreadable units stay where they are, so later reads of their LBAs still
+reach them and answer MEDIA_ERROR while they stay unreadable.
 
 Failures
 --------
@@ -709,16 +839,22 @@ Event                        Action
 ============================ =================================================
 program failure              The superblock is closed and marked for
                              retirement. Once every issued program of it has
-                             finished, the units of the failed die group and
+                             finished, the units of the failed die groups and
                              of die groups never issued are placed again in a
                              fresh superblock. Units of die groups that
-                             completed keep their PPAs.
+                             completed keep their PPAs. The superblock is
+                             then walked by reading its programmed die
+                             groups, skipping the failed ones, and is never
+                             erased.
 erase failure                The superblock is retired and never enters the
                              free pool.
 host read failure            The unit completes with MEDIA_ERROR.
 GC read failure              CAS(LBA, old PPA -> LOST), counted.
+unit unreadable in a walk    The unit counts as dead, because its LBA is
+by OOB                       unknown, and the victim is retired (section
+                             Garbage collection and pacing).
 map page read failure        Every entry of the segment becomes LOST and the
-                             sticky map-loss flag is set.
+(READ or SLOT_READ)          sticky map-loss flag is set.
 illegal command              INVALID, no CAM entry.
 busy tag                     Dropped without a response and counted.
 generation exhausted         EXPORT completes with ROTATE_KEY until the next
@@ -780,7 +916,8 @@ erase done (no ready)            cfl_fsch       cfl_alloc      ``erase_done_t``
 GC read                          cfl_gc         cfl_fsch       ``grd_req_t``
 GC read done (no ready)          cfl_fsch       cfl_gc         ``grd_done_t``
 dirty-bit set                    cfl_map        cfl_hmap       LBA
-configuration                    cfl_csr        every unit     ``cfg_t``
+configuration                    cfl_csr        every unit     ``cfg_t`` (thresholds
+                                                               with ``gc_low``)
 sweep done                       each unit      cfl_csr        1 bit
 block ready                      cfl_csr        cfl_cmd        1 bit
 flash live                       cfl_fsch       cfl_map,       1 bit
@@ -791,17 +928,35 @@ read-only                        cfl_alloc      cfl_cmd        1 bit
 Until cfl_gc and cfl_hmap are instantiated, their inputs to other units are
 tied inactive in ``cfl_top`` and the dirty-bit set is always ready.
 
+A ``vdelta_t`` moves one count from ``dec_sb`` (when ``dec_valid`` is set)
+to ``inc_sb`` (when ``inc_valid`` is set), and ``amount`` is 1. With
+``map_page`` set it moves a map page count, which ``cfl_map`` reports when a
+writeback's directory update moves a segment. With ``map_page`` clear it
+moves a valid count, for a WRITE, an UNMAP or a successful CAS.
+
+Every beat of a forced writeback has ``wbk_beat_t.forced`` set, and
+``cfl_alloc`` counts the units of the placed page as relocations for the
+credit. An ``mrd_req_t`` with ``slot_read`` clear is a map page READ at
+``ppa`` into metadata slot ``mslot``. With ``slot_read`` set it is a
+SLOT_READ from metadata slot ``src_mslot`` into ``mslot``, and ``ppa`` is
+ignored. Both end with one map read done, whose ``fail`` is set for a fail
+bit or a missing beat.
+
 Garbage collection between units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 =================================== ============== ============== ====================
 Interface                           From           To             Payload
 =================================== ============== ============== ====================
-valid count after a change          cfl_alloc      cfl_gc         superblock, count
-(no ready)
+V after a change (no ready)         cfl_alloc      cfl_gc         superblock, V
 superblock closed (no ready)        cfl_alloc      cfl_gc         superblock, erase
                                                                   count
-superblock to retire (no ready)     cfl_alloc      cfl_gc         superblock
+superblock to retire (no ready)     cfl_alloc      cfl_gc         superblock, end,
+                                                                  failed die groups
+count query (``vquery``)            cfl_gc         cfl_alloc      superblock
+count answer (``vanswer``,          cfl_alloc      cfl_gc         superblock, V
+no ready)
+free pool level (no ready)          cfl_alloc      cfl_gc         superblocks
 placement credit (no ready)         cfl_alloc      cfl_gc         units added and
                                                                   removed this cycle
 host hold                           cfl_gc         cfl_alloc      1 bit
@@ -812,12 +967,34 @@ clear leftover count (no ready)     cfl_gc         cfl_alloc      superblock
 summary read                        cfl_gc         cfl_fsch       ``srd_req_t``
 summary read done (no ready)        cfl_fsch       cfl_gc         ``srd_done_t``
 summary beats                       cfl_map        cfl_gc         beat, last, slot
+GC check (``gchk``)                 cfl_gc         cfl_map        LBA, PPA, ID
+GC check answer (no ready)          cfl_map        cfl_gc         ID, live
+map page check (``gmchk``)          cfl_gc         cfl_map        segment, PPA
+map page check answer (no ready)    cfl_map        cfl_gc         live
 forced writeback                    cfl_gc         cfl_map        segment
+epoch flip                          cfl_gc         cfl_map        1 bit
+old epoch empty, map loss           cfl_map        cfl_gc         1 bit each
+GC pad (no ready)                   cfl_gc         cfl_alloc      1 bit
 =================================== ============== ============== ====================
 
-``cfl_gc`` mirrors every superblock's valid count from the reports of
-``cfl_alloc`` and keeps its two tournament trees from them and from the
-closed reports. A victim's summaries are read one unit at a time into
+The retire report carries ``sb_retire_end``, the unit offset at which the
+first die group never issued begins, ``sb_retire_fail_valid``
+(``RETIRE_FAILS`` bits) and ``sb_retire_fail_group`` (``RETIRE_FAILS``
+indices of ``DGROUP_W`` bits, die group index ``page * DIES + die``). The
+walk of the superblock reads every die group before the end except the
+listed ones. If more than ``RETIRE_FAILS`` (4) die groups of one superblock
+fail, only the first four are listed. A failed die group holds no unit that
+L2P or the directory points to, so reading an unlisted one costs only die
+time.
+
+``cfl_gc`` sends a count query after the last CAS answer of a victim.
+``cfl_alloc`` answers with the victim's V once it has applied every
+valid-count and map page change that it accepted before the query, so the
+answer includes the change of the last CAS. The answer decides the release
+(section Garbage collection and pacing).
+
+``cfl_gc`` mirrors every superblock's V from the reports of ``cfl_alloc``
+and keeps its two tournament trees from them and from the closed reports. A victim's summaries are read one unit at a time into
 metadata slot 20 or 21, with the summary read class of ``cfl_fsch`` (queued
 as GC reads), and ``cfl_map`` forwards the metadata in beats of those slots
 to ``cfl_gc``. Each live data unit gets a GC slot and a pending-table tag. It
@@ -827,20 +1004,18 @@ group's data has been taken (the GC slot is then free) and DONE with the
 program's status. After DONE without failure ``cfl_gc`` sends CAS(LBA, old
 PPA -> new PPA). After a failed DONE it reads the unit again from its old
 PPA. A live map page is relocated by a forced writeback of its segment, which
-writes the segment's current content as a new map page, loading it first if
-it is not resident.
+writes the segment's current content as a new map page in the map stream,
+loading it first if it is not resident.
 
-When the victim's count is zero and its last CAS has been answered,
-``cfl_gc`` flips the read epoch, waits until the old epoch is empty and
-releases the victim. ``cfl_alloc`` appends a released superblock to the free
-pool unerased, or retires it for good when ``retire`` is set. A superblock
-closed by a program failure is reported to retire once every unit that was
-programmed in it has had its CAS answered, and ``cfl_gc`` takes it ahead of
-any other victim and walks it by reading every programmed die group and
-checking each unit's OOB instead of its summaries.
+``cfl_alloc`` appends a released superblock to the free pool unerased, or
+retires it for good when ``retire`` is set. A superblock closed by a
+program failure is reported to retire once every unit that was programmed
+in it has had its CAS answered, and ``cfl_gc`` takes it ahead of any other
+victim and walks it by reading its programmed die groups, as the retire
+report lists them, and checking each unit's OOB instead of its summaries.
 
 ``cfl_gc`` asks for the open die groups of the GC and cold streams to be
-padded once the victim can move on only when its relocations are
+padded (GC pad) once the victim can move on only when its relocations are
 programmed: its reads wait for GC slots that only programs free, or nothing
 is left to read or check. A read that waits for GC slots asks for
 the pad only once no unit of the victim is still being read, checked or
@@ -867,8 +1042,8 @@ GC data reads, and is never merged. It leaves as one READ beat whose
 ``unit_mask`` holds its unit, into slot ``{POOL_META, mslot * 4}``. A
 summary read that fails or misses beats is replaced by a walk of its group by
 OOB. A unit that cannot be read during such a walk is counted dead because
-its LBA is unknown, and the victim's leftover count is then cleared as under
-map loss.
+its LBA is unknown, and if V is then above zero the victim is retired
+rather than erased.
 
 A failed map page program never reaches ``cfl_map``: ``cfl_alloc`` places the
 page again from its metadata slot and sends a new placement, and the map
@@ -969,13 +1144,12 @@ Fills and writebacks use the victim slot's own bank, which the pipeline
 never touches while it is being filled or streamed out. A fill completes
 when the map read's completion arrives (or at once for a never-written
 segment, after the bank has been cleared), and the MSHR then replays its
-waiters in list order. A writeback completes when ``cfl_alloc`` reports its
-program done. The directory entry is then set to the new PPA, the valid
-counts move (the old superblock loses and the new one gains
-``MAP_PAGE_UNITS``), the table entry is freed, and MSHRs waiting on that
-segment read the directory. Each miss streams out its own dirty victim and
-finishes any wait on a writeback of its segment before it reads the
-directory. A map read is issued only after flash live.
+waiters in list order. A miss looks its segment up in the writeback table
+in stage A, in the cycle it allocates its MSHR, and the outcome decides
+between a SLOT_READ and the directory (section Map cache). A table entry
+outlives its directory update until its SLOT_READs have completed, and a
+miss in that time still fills by SLOT_READ, which returns the same page. A
+map read or SLOT_READ is issued only after flash live.
 
 Map reads need no read epoch, because a segment's fill completes before its
 directory entry can move off a victim. A join in the cycle of an epoch flip
