@@ -675,8 +675,9 @@ Anything that waits on a placed but unprogrammed unit asks for its die group
 to be padded, in whichever stream it is: a parked read, a flush, a
 superblock waiting to close, a GC victim waiting on the programs of its
 relocations or of a forced map writeback, and the map pipeline waiting for
-a free writeback table entry. A miss never asks for a pad (section Map
-cache). Pad units have OOB PAD and point at metadata slot 19.
+a free writeback table entry. A miss to a segment whose writeback waits
+for its program fills by SLOT_READ instead (section Map cache). Pad units
+have OOB PAD and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
