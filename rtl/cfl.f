@@ -3,6 +3,8 @@ rtl/cfl_map_pkg.sv
 rtl/cfl_ram_sp.sv
 rtl/cfl_ram_1r1w.sv
 rtl/cfl_cmd_arb.sv
+rtl/cfl_cmd_encode.sv
+rtl/cfl_cmd_issue.sv
 rtl/cfl_cmd_cam.sv
 rtl/cfl_cmd.sv
 rtl/cfl_map_banks.sv

@@ -162,10 +162,6 @@ module cfl_cmd
   logic       [      WBI_W-1:0] unit_pad_wbi;
   logic                         flush_pad_any;
   logic       [       TAGS-1:0] flush_pad_grant;
-  // The flush pad is selected by its one-hot grant, not by index
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [      TAG_W-1:0] flush_pad_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                         padw_open;
   logic                         pick_flush_pad;
   logic                         flush_pad_load;
@@ -472,8 +468,14 @@ module cfl_cmd
       .i_request(response_request),
       .i_advance(response_load),
       .o_valid  (response_any),
-      .o_grant  (response_grant),
-      .o_index  (response_index)
+      .o_grant  (response_grant)
+  );
+
+  cfl_cmd_encode #(
+      .WIDTH(TAGS)
+  ) u_response_encode (
+      .i_onehot(response_grant),
+      .o_index (response_index)
   );
 
   assign rsp_fire = rsp_valid_r && i_rsp_ready;
@@ -509,8 +511,7 @@ module cfl_cmd
       .i_request(flush_pad_r),
       .i_advance(flush_pad_load),
       .o_valid  (flush_pad_any),
-      .o_grant  (flush_pad_grant),
-      .o_index  (flush_pad_index)
+      .o_grant  (flush_pad_grant)
   );
 
   assign padw_open = !padw_valid_r || i_padw_ready;

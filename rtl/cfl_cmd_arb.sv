@@ -8,8 +8,7 @@ module cfl_cmd_arb #(
     input  logic [REQUESTERS-1:0] i_request,
     input  logic                  i_advance,
     output logic                  o_valid,
-    output logic [REQUESTERS-1:0] o_grant,
-    output logic [   INDEX_W-1:0] o_index
+    output logic [REQUESTERS-1:0] o_grant
 );
 
   // Bit i of the result is the OR of bits below i, in log depth
@@ -34,16 +33,6 @@ module cfl_cmd_arb #(
   assign candidates_below = below_any(candidates);
   assign o_grant = candidates & ~candidates_below;
   assign o_valid = |i_request;
-
-  // Encode the grant
-  always_comb begin
-    o_index = '0;
-    for (int index = 0; index < REQUESTERS; index++) begin
-      if (o_grant[index]) begin
-        o_index = o_index | INDEX_W'(index);
-      end
-    end
-  end
 
   // Move the priority past the grant
   always_comb begin

@@ -82,6 +82,12 @@ module cfl_cmd_cam
     RESULT_INTEGRITY = 2'd3
   } unit_result_e;
 
+  typedef struct packed {
+    logic [UID_W-1:0]   uid;
+    logic [LBA_W-1:0]   lba;
+    logic [HSLOT_W-1:0] slot;
+  } wba_t;
+
   // Unit table
   unit_state_e                state_r                 [ENTRIES];
   unit_state_e                state_nxt               [ENTRIES];
@@ -119,7 +125,6 @@ module cfl_cmd_cam
   logic                       free_any;
   logic         [ENTRIES-1:0] free_grant;
   logic         [ENTRIES-1:0] insert_grant;
-  logic         [  UID_W-1:0] unused_free_index;
   logic         [ENTRIES-1:0] conflict;
 
   // Registered map and flash inputs
@@ -137,66 +142,27 @@ module cfl_cmd_cam
   unit_result_e               hrd_result;
 
   // Write-buffer allocation path
-  logic                       alloc_any;
-  logic         [ENTRIES-1:0] alloc_grant;
-  logic         [  UID_W-1:0] alloc_index;
-  logic                       alloc_pick_open;
-  logic                       alloc_pick_load;
-  logic                       alloc_pick_valid_r;
-  logic                       alloc_pick_valid_nxt;
-  logic         [  UID_W-1:0] alloc_pick_index_r;
-  logic                       alloc_out_load;
-  logic                       wba_valid_r;
-  logic                       wba_valid_nxt;
-  logic         [  UID_W-1:0] wba_index_r;
-  logic         [  LBA_W-1:0] wba_lba_r;
-  logic         [HSLOT_W-1:0] wba_slot_r;
+  wba_t                       wba_payload;
+  wba_t                       wba;
+  logic         [ENTRIES-1:0] alloc_picked;
+  logic         [  UID_W-1:0] alloc_pick_index;
   logic                       wba_fire;
 
   // Unit request path
-  logic                       ureq_any;
-  logic         [ENTRIES-1:0] ureq_grant;
-  logic         [  UID_W-1:0] ureq_index;
-  logic                       ureq_pick_open;
-  logic                       ureq_pick_load;
-  logic                       ureq_pick_valid_r;
-  logic                       ureq_pick_valid_nxt;
-  logic         [  UID_W-1:0] ureq_pick_index_r;
-  logic                       ureq_out_load;
-  logic                       ureq_valid_r;
-  logic                       ureq_valid_nxt;
-  mreq_t                      ureq_r;
+  logic         [ENTRIES-1:0] ureq_picked;
+  logic         [  UID_W-1:0] ureq_pick_index;
   mreq_t                      ureq_payload;
   logic                       ureq_fire;
 
   // Host read path
-  logic                       read_any;
-  logic         [ENTRIES-1:0] read_grant;
-  logic         [  UID_W-1:0] read_index;
-  logic                       read_pick_open;
-  logic                       read_pick_load;
-  logic                       read_pick_valid_r;
-  logic                       read_pick_valid_nxt;
-  logic         [  UID_W-1:0] read_pick_index_r;
-  logic                       read_out_load;
-  logic                       hrd_valid_r;
-  logic                       hrd_valid_nxt;
-  hrd_req_t                   hrd_r;
+  logic         [ENTRIES-1:0] read_picked;
+  logic         [  UID_W-1:0] read_pick_index;
+  hrd_req_t                   hrd_payload;
   logic                       hrd_fire;
 
   // Pad path
-  logic                       pad_any;
-  logic         [ENTRIES-1:0] pad_grant;
-  logic         [  UID_W-1:0] pad_index;
-  logic                       pad_pick_open;
-  logic                       pad_pick_load;
-  logic                       pad_pick_valid_r;
-  logic                       pad_pick_valid_nxt;
-  logic         [  UID_W-1:0] pad_pick_index_r;
-  logic                       pad_out_load;
-  logic                       pad_valid_r;
-  logic                       pad_valid_nxt;
-  logic         [  WBI_W-1:0] pad_wbi_r;
+  logic         [ENTRIES-1:0] pad_picked;
+  logic         [  UID_W-1:0] pad_pick_index;
 
   // Retire path
   logic                       retire_any;
@@ -244,8 +210,7 @@ module cfl_cmd_cam
       .i_request(free),
       .i_advance(insert),
       .o_valid  (free_any),
-      .o_grant  (free_grant),
-      .o_index  (unused_free_index)
+      .o_grant  (free_grant)
   );
 
   assign o_ins_ready = free_any;
@@ -317,193 +282,104 @@ module cfl_cmd_cam
   end
 
   // Write-buffer allocation path
-  cfl_cmd_arb #(
-      .REQUESTERS(ENTRIES)
-  ) u_alloc_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(alloc_request),
-      .i_advance(alloc_pick_load),
-      .o_valid  (alloc_any),
-      .o_grant  (alloc_grant),
-      .o_index  (alloc_index)
+  assign wba_payload.uid  = alloc_pick_index;
+  assign wba_payload.lba  = lba_r[alloc_pick_index];
+  assign wba_payload.slot = slot_r[alloc_pick_index];
+
+  cfl_cmd_issue #(
+      .REQUESTERS(ENTRIES),
+      .PAYLOAD_W ($bits(wba_t))
+  ) u_alloc_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_request     (alloc_request),
+      .o_picked      (alloc_picked),
+      .o_pick_index  (alloc_pick_index),
+      .i_pick_keep   (1'b1),
+      .i_pick_payload(wba_payload),
+      .o_valid       (o_wba_valid),
+      .i_ready       (i_wba_ready),
+      .o_payload     (wba)
   );
 
-  assign wba_fire = wba_valid_r && i_wba_ready;
-  assign alloc_out_load = alloc_pick_valid_r && (!wba_valid_r || i_wba_ready);
-  assign alloc_pick_open = !alloc_pick_valid_r || alloc_out_load;
-  assign alloc_pick_load = alloc_pick_open && alloc_any;
-  assign alloc_pick_valid_nxt = alloc_pick_open ? alloc_any : alloc_pick_valid_r;
-  assign wba_valid_nxt = alloc_out_load || (wba_valid_r && !i_wba_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_pick_valid_r <= 1'b0;
-      wba_valid_r <= 1'b0;
-    end else begin
-      alloc_pick_valid_r <= alloc_pick_valid_nxt;
-      wba_valid_r <= wba_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (alloc_pick_load) begin
-      alloc_pick_index_r <= alloc_index;
-    end
-    if (alloc_out_load) begin
-      wba_index_r <= alloc_pick_index_r;
-      wba_lba_r   <= lba_r[alloc_pick_index_r];
-      wba_slot_r  <= slot_r[alloc_pick_index_r];
-    end
-  end
-
-  assign o_wba_valid = wba_valid_r;
-  assign o_wba_lba   = wba_lba_r;
-  assign o_wba_slot  = wba_slot_r;
+  assign wba_fire   = o_wba_valid && i_wba_ready;
+  assign o_wba_lba  = wba.lba;
+  assign o_wba_slot = wba.slot;
 
   // Unit request path
-  cfl_cmd_arb #(
-      .REQUESTERS(ENTRIES)
-  ) u_ureq_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(ureq_request),
-      .i_advance(ureq_pick_load),
-      .o_valid  (ureq_any),
-      .o_grant  (ureq_grant),
-      .o_index  (ureq_index)
-  );
-
-  assign ureq_fire = ureq_valid_r && i_ureq_ready;
-  assign ureq_out_load = ureq_pick_valid_r && (!ureq_valid_r || i_ureq_ready);
-  assign ureq_pick_open = !ureq_pick_valid_r || ureq_out_load;
-  assign ureq_pick_load = ureq_pick_open && ureq_any;
-  assign ureq_pick_valid_nxt = ureq_pick_open ? ureq_any : ureq_pick_valid_r;
-  assign ureq_valid_nxt = ureq_out_load || (ureq_valid_r && !i_ureq_ready);
-
   always_comb begin
-    ureq_payload.uid = ureq_pick_index_r;
-    ureq_payload.lba = lba_r[ureq_pick_index_r];
+    ureq_payload.uid = ureq_pick_index;
+    ureq_payload.lba = lba_r[ureq_pick_index];
     ureq_payload.wbi = '0;
-    case (op_r[ureq_pick_index_r])
+    case (op_r[ureq_pick_index])
       HOP_WRITE: begin
         ureq_payload.op  = MREQ_WRITE;
-        ureq_payload.wbi = wbi_r[ureq_pick_index_r];
+        ureq_payload.wbi = wbi_r[ureq_pick_index];
       end
       HOP_UNMAP: ureq_payload.op = MREQ_UNMAP;
       default:   ureq_payload.op = MREQ_LOOKUP;
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ureq_pick_valid_r <= 1'b0;
-      ureq_valid_r <= 1'b0;
-    end else begin
-      ureq_pick_valid_r <= ureq_pick_valid_nxt;
-      ureq_valid_r <= ureq_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ureq_pick_load) begin
-      ureq_pick_index_r <= ureq_index;
-    end
-    if (ureq_out_load) begin
-      ureq_r <= ureq_payload;
-    end
-  end
-
-  assign o_ureq_valid = ureq_valid_r;
-  assign o_ureq = ureq_r;
-
-  // Host read path
-  cfl_cmd_arb #(
-      .REQUESTERS(ENTRIES)
-  ) u_read_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(read_request),
-      .i_advance(read_pick_load),
-      .o_valid  (read_any),
-      .o_grant  (read_grant),
-      .o_index  (read_index)
+  cfl_cmd_issue #(
+      .REQUESTERS(ENTRIES),
+      .PAYLOAD_W ($bits(mreq_t))
+  ) u_ureq_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_request     (ureq_request),
+      .o_picked      (ureq_picked),
+      .o_pick_index  (ureq_pick_index),
+      .i_pick_keep   (1'b1),
+      .i_pick_payload(ureq_payload),
+      .o_valid       (o_ureq_valid),
+      .i_ready       (i_ureq_ready),
+      .o_payload     (o_ureq)
   );
 
-  assign hrd_fire = hrd_valid_r && i_hrd_ready;
-  assign read_out_load = read_pick_valid_r && (!hrd_valid_r || i_hrd_ready);
-  assign read_pick_open = !read_pick_valid_r || read_out_load;
-  assign read_pick_load = read_pick_open && read_any;
-  assign read_pick_valid_nxt = read_pick_open ? read_any : read_pick_valid_r;
-  assign hrd_valid_nxt = read_out_load || (hrd_valid_r && !i_hrd_ready);
+  assign ureq_fire = o_ureq_valid && i_ureq_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_pick_valid_r <= 1'b0;
-      hrd_valid_r <= 1'b0;
-    end else begin
-      read_pick_valid_r <= read_pick_valid_nxt;
-      hrd_valid_r <= hrd_valid_nxt;
-    end
-  end
+  // Host read path
+  assign hrd_payload.uid = read_pick_index;
+  assign hrd_payload.ppa = ppa_r[read_pick_index];
+  assign hrd_payload.slot = slot_r[read_pick_index];
+  assign hrd_payload.zero = zero_r[read_pick_index];
 
-  always_ff @(posedge i_clk) begin
-    if (read_pick_load) begin
-      read_pick_index_r <= read_index;
-    end
-    if (read_out_load) begin
-      hrd_r.uid  <= read_pick_index_r;
-      hrd_r.ppa  <= ppa_r[read_pick_index_r];
-      hrd_r.slot <= slot_r[read_pick_index_r];
-      hrd_r.zero <= zero_r[read_pick_index_r];
-    end
-  end
+  cfl_cmd_issue #(
+      .REQUESTERS(ENTRIES),
+      .PAYLOAD_W ($bits(hrd_req_t))
+  ) u_read_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_request     (read_request),
+      .o_picked      (read_picked),
+      .o_pick_index  (read_pick_index),
+      .i_pick_keep   (1'b1),
+      .i_pick_payload(hrd_payload),
+      .o_valid       (o_hrd_valid),
+      .i_ready       (i_hrd_ready),
+      .o_payload     (o_hrd)
+  );
 
-  assign o_hrd_valid = hrd_valid_r;
-  assign o_hrd = hrd_r;
+  assign hrd_fire = o_hrd_valid && i_hrd_ready;
 
   // Pad path
   // A pick whose unit has woken in the meantime is dropped, because its entry is programmed.
-  cfl_cmd_arb #(
-      .REQUESTERS(ENTRIES)
-  ) u_pad_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(pad_r),
-      .i_advance(pad_pick_load),
-      .o_valid  (pad_any),
-      .o_grant  (pad_grant),
-      .o_index  (pad_index)
+  cfl_cmd_issue #(
+      .REQUESTERS(ENTRIES),
+      .PAYLOAD_W (WBI_W)
+  ) u_pad_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_request     (pad_r),
+      .o_picked      (pad_picked),
+      .o_pick_index  (pad_pick_index),
+      .i_pick_keep   (parked[pad_pick_index]),
+      .i_pick_payload(wbi_r[pad_pick_index]),
+      .o_valid       (o_pad_valid),
+      .i_ready       (i_pad_ready),
+      .o_payload     (o_pad_wbi)
   );
-
-  assign pad_out_load = pad_pick_valid_r && (!pad_valid_r || i_pad_ready);
-  assign pad_pick_open = !pad_pick_valid_r || pad_out_load;
-  assign pad_pick_load = pad_pick_open && pad_any;
-  assign pad_pick_valid_nxt = pad_pick_open ? pad_any : pad_pick_valid_r;
-  assign pad_valid_nxt = (pad_out_load && parked[pad_pick_index_r])
-      || (pad_valid_r && !i_pad_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pad_pick_valid_r <= 1'b0;
-      pad_valid_r <= 1'b0;
-    end else begin
-      pad_pick_valid_r <= pad_pick_valid_nxt;
-      pad_valid_r <= pad_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pad_pick_load) begin
-      pad_pick_index_r <= pad_index;
-    end
-    if (pad_out_load) begin
-      pad_wbi_r <= wbi_r[pad_pick_index_r];
-    end
-  end
-
-  assign o_pad_valid = pad_valid_r;
-  assign o_pad_wbi   = pad_wbi_r;
 
   // Retire path
   cfl_cmd_arb #(
@@ -514,8 +390,14 @@ module cfl_cmd_cam
       .i_request(retire_request),
       .i_advance(retire_any),
       .o_valid  (retire_any),
-      .o_grant  (retire_grant),
-      .o_index  (retire_index)
+      .o_grant  (retire_grant)
+  );
+
+  cfl_cmd_encode #(
+      .WIDTH(ENTRIES)
+  ) u_retire_encode (
+      .i_onehot(retire_grant),
+      .o_index (retire_index)
   );
 
   assign retire_op = op_r[retire_index_r];
@@ -567,7 +449,7 @@ module cfl_cmd_cam
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       state_nxt[entry] = state_r[entry];
-      pad_nxt[entry]   = pad_r[entry] && !(pad_pick_load && pad_grant[entry]);
+      pad_nxt[entry]   = pad_r[entry] && !pad_picked[entry];
       case (state_r[entry])
         UNIT_FREE: begin
           if (insert_grant[entry]) begin
@@ -580,22 +462,22 @@ module cfl_cmd_cam
           end
         end
         UNIT_ALLOC: begin
-          if (alloc_pick_load && alloc_grant[entry]) begin
+          if (alloc_picked[entry]) begin
             state_nxt[entry] = UNIT_ALLOC_ISSUE;
           end
         end
         UNIT_ALLOC_ISSUE: begin
-          if (wba_fire && (wba_index_r == UID_W'(entry))) begin
+          if (wba_fire && (wba.uid == UID_W'(entry))) begin
             state_nxt[entry] = UNIT_REQUEST;
           end
         end
         UNIT_REQUEST: begin
-          if (ureq_pick_load && ureq_grant[entry]) begin
+          if (ureq_picked[entry]) begin
             state_nxt[entry] = UNIT_REQUEST_ISSUE;
           end
         end
         UNIT_REQUEST_ISSUE: begin
-          if (ureq_fire && (ureq_r.uid == UID_W'(entry))) begin
+          if (ureq_fire && (o_ureq.uid == UID_W'(entry))) begin
             state_nxt[entry] = UNIT_MAPPING;
           end
         end
@@ -626,12 +508,12 @@ module cfl_cmd_cam
           end
         end
         UNIT_READ: begin
-          if (read_pick_load && read_grant[entry]) begin
+          if (read_picked[entry]) begin
             state_nxt[entry] = UNIT_READ_ISSUE;
           end
         end
         UNIT_READ_ISSUE: begin
-          if (hrd_fire && (hrd_r.uid == UID_W'(entry))) begin
+          if (hrd_fire && (o_hrd.uid == UID_W'(entry))) begin
             state_nxt[entry] = UNIT_READING;
           end
         end
@@ -676,7 +558,7 @@ module cfl_cmd_cam
         joined_r[entry] <= 1'b0;
         result_r[entry] <= RESULT_OK;
       end
-      if (wba_fire && (wba_index_r == UID_W'(entry))) begin
+      if (wba_fire && (wba.uid == UID_W'(entry))) begin
         wbi_r[entry] <= i_wb_index;
       end
       if (ursp_hit[entry] && !writer[entry]) begin
@@ -777,41 +659,6 @@ module cfl_cmd_cam
   endproperty
   a_one_retire :
   assert property (p_one_retire);
-
-  property p_wba_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_wba_valid && !i_wba_ready |=> o_wba_valid && $stable(
-        o_wba_lba
-    ) && $stable(
-        o_wba_slot
-    );
-  endproperty
-  a_wba_stable :
-  assert property (p_wba_stable);
-
-  property p_ureq_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_ureq_valid && !i_ureq_ready |=> o_ureq_valid && $stable(
-        o_ureq
-    );
-  endproperty
-  a_ureq_stable :
-  assert property (p_ureq_stable);
-
-  property p_hrd_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_hrd_valid && !i_hrd_ready |=> o_hrd_valid && $stable(
-        o_hrd
-    );
-  endproperty
-  a_hrd_stable :
-  assert property (p_hrd_stable);
-
-  property p_pad_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_pad_valid && !i_pad_ready |=> o_pad_valid && $stable(
-        o_pad_wbi
-    );
-  endproperty
-  a_pad_stable :
-  assert property (p_pad_stable);
 `endif
 
 endmodule
