@@ -59,12 +59,15 @@ module cfl_cmd
   localparam logic [LBA_W:0] LBA_LIMIT = (LBA_W + 1)'(USER_LBAS);
   localparam int SPLIT_INDEX_W = $clog2(TAGS);
 
-  typedef enum logic [2:0] {
-    TAG_FREE     = 3'd0,
-    TAG_UNITS    = 3'd1,
-    TAG_FLUSH    = 3'd2,
-    TAG_RESPONSE = 3'd3,
-    TAG_SENT     = 3'd4
+  localparam int TAG_STATES = 5;
+  localparam int TAG_STATE_W = $clog2(TAG_STATES);
+
+  typedef enum logic [TAG_STATE_W-1:0] {
+    TAG_FREE,
+    TAG_UNITS,
+    TAG_FLUSH,
+    TAG_RESPONSE,
+    TAG_SENT
   } tag_state_e;
 
   typedef struct packed {

@@ -59,27 +59,32 @@ module cfl_cmd_cam
 
   localparam int ENTRIES = CAM_ENTRIES;
 
-  typedef enum logic [3:0] {
-    UNIT_FREE          = 4'd0,
-    UNIT_WAIT          = 4'd1,
-    UNIT_ALLOC         = 4'd2,
-    UNIT_ALLOC_ISSUE   = 4'd3,
-    UNIT_REQUEST       = 4'd4,
-    UNIT_REQUEST_ISSUE = 4'd5,
-    UNIT_MAPPING       = 4'd6,
-    UNIT_PARKED        = 4'd7,
-    UNIT_READ          = 4'd8,
-    UNIT_READ_ISSUE    = 4'd9,
-    UNIT_READING       = 4'd10,
-    UNIT_DONE          = 4'd11,
-    UNIT_RETIRE        = 4'd12
+  localparam int UNIT_STATES = 13;
+  localparam int UNIT_STATE_W = $clog2(UNIT_STATES);
+  localparam int UNIT_RESULTS = 4;
+  localparam int UNIT_RESULT_W = $clog2(UNIT_RESULTS);
+
+  typedef enum logic [UNIT_STATE_W-1:0] {
+    UNIT_FREE,
+    UNIT_WAIT,
+    UNIT_ALLOC,
+    UNIT_ALLOC_ISSUE,
+    UNIT_REQUEST,
+    UNIT_REQUEST_ISSUE,
+    UNIT_MAPPING,
+    UNIT_PARKED,
+    UNIT_READ,
+    UNIT_READ_ISSUE,
+    UNIT_READING,
+    UNIT_DONE,
+    UNIT_RETIRE
   } unit_state_e;
 
-  typedef enum logic [1:0] {
-    RESULT_OK        = 2'd0,
-    RESULT_LOST      = 2'd1,
-    RESULT_READ_FAIL = 2'd2,
-    RESULT_INTEGRITY = 2'd3
+  typedef enum logic [UNIT_RESULT_W-1:0] {
+    RESULT_OK,
+    RESULT_LOST,
+    RESULT_READ_FAIL,
+    RESULT_INTEGRITY
   } unit_result_e;
 
   typedef struct packed {

@@ -8,7 +8,12 @@ module cfl_csr
     parameter int MAP_PAGE_UNITS = 4,
     parameter bit HOST_MAP_EN = 1'b1,
     parameter bit COLD_STREAM_EN = 1'b1,
-    localparam int PROG_UNITS_W = 5
+    localparam int SB_COUNT_W = $clog2(SUPERBLOCKS + 1),
+    localparam int PROG_UNITS_W = $clog2(MAX_PLANES * UNITS_PER_PAGE + 1),
+    localparam int STROBE_W = APB_DATA_W / 8,
+    localparam int PROT_W = 3,
+    localparam int KEY_STATES = 3,
+    localparam int KEY_STATE_W = $clog2(KEY_STATES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,10 +24,10 @@ module cfl_csr
     input  logic                  i_pwrite,
     input  logic [APB_ADDR_W-1:0] i_paddr,
     input  logic [APB_DATA_W-1:0] i_pwdata,
-    input  logic [           3:0] i_pstrb,
+    input  logic [  STROBE_W-1:0] i_pstrb,
     // Protection attributes are accepted and ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [           2:0] i_pprot,
+    input  logic [    PROT_W-1:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                  o_pready,
     output logic [APB_DATA_W-1:0] o_prdata,
@@ -40,30 +45,30 @@ module cfl_csr
     output logic o_block_ready,
 
     // Status
-    input logic        i_flash_live,
-    input logic        i_read_only,
-    input logic        i_map_loss,
-    input logic [10:0] i_free_count,
-    input logic [10:0] i_retired_count,
-    input logic        i_gc_active,
+    input logic                  i_flash_live,
+    input logic                  i_read_only,
+    input logic                  i_map_loss,
+    input logic [SB_COUNT_W-1:0] i_free_count,
+    input logic [SB_COUNT_W-1:0] i_retired_count,
+    input logic                  i_gc_active,
 
     // Host-held map key and epoch
-    input  logic [        1:0] i_key_state,
-    input  logic               i_gen_exhausted,
-    input  logic [EPOCH_W-1:0] i_epoch,
-    input  logic [  GEN_W-1:0] i_generation,
-    output logic               o_rotate_valid,
-    input  logic               i_rotate_ready,
-    output logic [  KEY_W-1:0] o_stage_key,
-    output logic [NONCE_W-1:0] o_stage_nonce,
+    input  logic [KEY_STATE_W-1:0] i_key_state,
+    input  logic                   i_gen_exhausted,
+    input  logic [    EPOCH_W-1:0] i_epoch,
+    input  logic [      GEN_W-1:0] i_generation,
+    output logic                   o_rotate_valid,
+    input  logic                   i_rotate_ready,
+    output logic [      KEY_W-1:0] o_stage_key,
+    output logic [    NONCE_W-1:0] o_stage_nonce,
 
     // Counter events
     input logic                    i_evt_host_write_unit,
     input logic                    i_evt_host_read_unit,
-    input logic [PROG_UNITS_W-1:0] i_evt_prog_host_units,
-    input logic [PROG_UNITS_W-1:0] i_evt_prog_gc_units,
-    input logic [PROG_UNITS_W-1:0] i_evt_prog_map_units,
-    input logic [PROG_UNITS_W-1:0] i_evt_prog_summary_units,
+    input logic                    i_evt_prog_host_unit,
+    input logic                    i_evt_prog_gc_unit,
+    input logic                    i_evt_prog_map_unit,
+    input logic                    i_evt_prog_summary_unit,
     input logic [PROG_UNITS_W-1:0] i_evt_prog_pad_units,
     input logic                    i_evt_erase,
     input logic                    i_evt_fallback_tag,
@@ -90,53 +95,66 @@ module cfl_csr
     input logic                    i_evt_invalid
 );
 
+  // Address fields
+  localparam int REG_PAGE_BYTES = 256;
+  localparam int BYTE_W = $clog2(STROBE_W);
+  localparam int OFFSET_W = $clog2(REG_PAGE_BYTES);
+  localparam int WORD_W = OFFSET_W - BYTE_W;
+  localparam int REG_PAGE_W = APB_ADDR_W - OFFSET_W;
+
   // Register words of page 0
-  localparam logic [5:0] WORD_ID = 6'd0;
-  localparam logic [5:0] WORD_GEOMETRY = 6'd1;
-  localparam logic [5:0] WORD_CTRL = 6'd2;
-  localparam logic [5:0] WORD_STATUS = 6'd3;
-  localparam logic [5:0] WORD_POOL = 6'd4;
-  localparam logic [5:0] WORD_GC_START = 6'd5;
-  localparam logic [5:0] WORD_GC_STOP = 6'd6;
-  localparam logic [5:0] WORD_GC_RESERVE = 6'd7;
-  localparam logic [5:0] WORD_WL_LIMIT = 6'd8;
-  localparam logic [5:0] WORD_WL_INTERVAL = 6'd9;
-  localparam logic [5:0] WORD_AGING_LIMIT = 6'd10;
-  localparam logic [5:0] WORD_HINT_THRESHOLD = 6'd11;
-  localparam logic [5:0] WORD_EPOCH = 6'd12;
-  localparam logic [5:0] WORD_GENERATION = 6'd13;
-  localparam logic [5:0] WORD_GC_LOW = 6'd14;
-  localparam logic [5:0] WORD_KEY0 = 6'd16;
-  localparam logic [5:0] WORD_KEY7 = 6'd23;
-  localparam logic [5:0] WORD_KEY_NONCE = 6'd24;
+  localparam logic [WORD_W-1:0] WORD_ID = WORD_W'(0);
+  localparam logic [WORD_W-1:0] WORD_GEOMETRY = WORD_W'(1);
+  localparam logic [WORD_W-1:0] WORD_CTRL = WORD_W'(2);
+  localparam logic [WORD_W-1:0] WORD_STATUS = WORD_W'(3);
+  localparam logic [WORD_W-1:0] WORD_POOL = WORD_W'(4);
+  localparam logic [WORD_W-1:0] WORD_GC_START = WORD_W'(5);
+  localparam logic [WORD_W-1:0] WORD_GC_STOP = WORD_W'(6);
+  localparam logic [WORD_W-1:0] WORD_GC_RESERVE = WORD_W'(7);
+  localparam logic [WORD_W-1:0] WORD_WL_LIMIT = WORD_W'(8);
+  localparam logic [WORD_W-1:0] WORD_WL_INTERVAL = WORD_W'(9);
+  localparam logic [WORD_W-1:0] WORD_AGING_LIMIT = WORD_W'(10);
+  localparam logic [WORD_W-1:0] WORD_HINT_THRESHOLD = WORD_W'(11);
+  localparam logic [WORD_W-1:0] WORD_EPOCH = WORD_W'(12);
+  localparam logic [WORD_W-1:0] WORD_GENERATION = WORD_W'(13);
+  localparam logic [WORD_W-1:0] WORD_GC_LOW = WORD_W'(14);
+  localparam logic [WORD_W-1:0] WORD_KEY0 = WORD_W'(16);
+  localparam logic [WORD_W-1:0] WORD_KEY7 = WORD_W'(23);
+  localparam logic [WORD_W-1:0] WORD_KEY_NONCE = WORD_W'(24);
 
-  localparam logic [3:0] PAGE_REGISTERS = 4'h0;
-  localparam logic [3:0] PAGE_COUNTERS = 4'h1;
+  localparam logic [REG_PAGE_W-1:0] PAGE_REGISTERS = REG_PAGE_W'(0);
+  localparam logic [REG_PAGE_W-1:0] PAGE_COUNTERS = REG_PAGE_W'(1);
 
-  localparam logic [31:0] ID_VALUE = 32'h4346_4C31;
+  // Register fields
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 'h4346_4C31;
+  localparam int GEOMETRY_COUNT_W = 4;
+  localparam int GEOMETRY_DIES = 0;
+  localparam int GEOMETRY_PLANES = 4;
+  localparam int GEOMETRY_HOST_MAP = 8;
+  localparam int GEOMETRY_COLD_STREAM = 9;
+  localparam int GEOMETRY_MAP_PAGE = 10;
+  localparam int GEOMETRY_SUPERBLOCKS = 16;
+  localparam int GEOMETRY_SUPERBLOCKS_W = APB_DATA_W - GEOMETRY_SUPERBLOCKS;
   localparam int CTRL_ROTATE = 0;
   localparam int CTRL_CLEAR_MAP_LOSS = 1;
-  localparam logic [1:0] KEY_STATE_ROTATING = 2'd2;
+  localparam int STATUS_SWEEP_DONE = 0;
+  localparam int STATUS_FLASH_LIVE = 1;
+  localparam int STATUS_READ_ONLY = 2;
+  localparam int STATUS_GC_ACTIVE = 3;
+  localparam int STATUS_MAP_LOSS = 4;
+  localparam int STATUS_KEY_STATE = 5;
+  localparam int STATUS_GEN_EXHAUSTED = 7;
+  localparam int POOL_FREE = 0;
+  localparam int POOL_RETIRED = 16;
+  localparam logic [KEY_STATE_W-1:0] KEY_STATE_ROTATING = KEY_STATE_W'(2);
   localparam int KEY_WORDS = KEY_W / APB_DATA_W;
-
-  // Reset values of the configuration registers
-  // Hold one victim's relocations and the map pages they can dirty
-  localparam int GC_RESERVE_LEVEL = 2 + MAP_PAGE_UNITS;
-  localparam int GC_LOW_LEVEL = GC_RESERVE_LEVEL + 1 + MAP_PAGE_UNITS;
-  localparam logic [3:0] GC_RESERVE_RESET = 4'(GC_RESERVE_LEVEL);
-  localparam logic [SB_W-1:0] GC_LOW_RESET = SB_W'(GC_LOW_LEVEL);
-  localparam logic [SB_W-1:0] GC_START_RESET = SB_W'(GC_LOW_LEVEL + 1);
-  localparam logic [SB_W-1:0] GC_STOP_RESET = SB_W'(GC_LOW_LEVEL + 3);
-  localparam logic [ECOUNT_W-1:0] WL_LIMIT_RESET = ECOUNT_W'(64);
-  localparam logic [7:0] WL_INTERVAL_RESET = 8'd8;
-  localparam logic [7:0] AGING_LIMIT_RESET = 8'd8;
-  localparam logic [12:0] HINT_THRESHOLD_RESET = 13'd1024;
 
   // Counters
   localparam int COUNTERS = 29;
   localparam int COUNTER_W = 48;
   localparam int COUNTER_HIGH_W = COUNTER_W - APB_DATA_W;
-  localparam int COUNTER_INDEX_W = 5;
+  localparam int COUNTER_WORDS = 2;
+  localparam int COUNTER_INDEX_W = WORD_W - $clog2(COUNTER_WORDS);
   localparam int CNT_HOST_WRITE_UNITS = 0;
   localparam int CNT_HOST_READ_UNITS = 1;
   localparam int CNT_PROG_HOST_UNITS = 2;
@@ -168,39 +186,56 @@ module cfl_csr
   localparam int CNT_INVALID_COMMANDS = 28;
 
   // APB transfer
-  logic                                              sample;
-  logic                                              access_done;
-  logic                                              pready_r;
-  logic                                              pslverr_r;
-  logic [        APB_DATA_W-1:0]                     prdata_r;
+  logic                                           sample;
+  logic                                           access_done;
+  logic                                           pready_r;
+  logic                                           pslverr_r;
+  logic [     APB_DATA_W-1:0]                     prdata_r;
 
   // Address decode
-  logic [                   3:0]                     page;
-  logic [                   5:0]                     word;
-  logic [   COUNTER_INDEX_W-1:0]                     counter_index;
-  logic                                              counter_exists;
-  logic                                              counter_high;
-  logic                                              aligned;
-  logic                                              readable;
-  logic                                              writable;
-  logic                                              access_error;
-  logic [        APB_DATA_W-1:0]                     read_data;
-  logic                                              write_strobe;
+  logic [     REG_PAGE_W-1:0]                     page;
+  logic [         WORD_W-1:0]                     word;
+  logic [COUNTER_INDEX_W-1:0]                     counter_index;
+  logic                                           counter_exists;
+  logic                                           counter_high;
+  logic                                           aligned;
+  logic                                           readable;
+  logic                                           writable;
+  logic                                           access_error;
+  logic [     APB_DATA_W-1:0]                     read_data;
+  logic                                           write_strobe;
 
   // Counter capture
-  logic                                              capture_pending_r;
-  logic [   COUNTER_INDEX_W-1:0]                     capture_index_r;
-  logic [    COUNTER_HIGH_W-1:0]                     capture_value_r;
-  logic [          COUNTERS-1:0][COUNTER_HIGH_W-1:0] capture_r;
+  logic                                           capture_pending_r;
+  logic [COUNTER_INDEX_W-1:0]                     capture_index_r;
+  logic [ COUNTER_HIGH_W-1:0]                     capture_value_r;
+  logic [       COUNTERS-1:0][COUNTER_HIGH_W-1:0] capture_r;
 
   // Registers
-  cfg_t                                              cfg_r;
-  logic                                              rotate_pending_r;
-  logic                                              clear_map_loss_r;
-  logic [         KEY_WORDS-1:0][    APB_DATA_W-1:0] key_r;
-  logic [           NONCE_W-1:0]                     nonce_r;
-  logic                                              block_ready_r;
-  logic [                   1:0]                     key_state;
+  cfg_t                                           cfg_r;
+  logic                                           rotate_pending_r;
+  logic                                           clear_map_loss_r;
+  logic [      KEY_WORDS-1:0][    APB_DATA_W-1:0] key_r;
+  logic [        NONCE_W-1:0]                     nonce_r;
+  logic                                           block_ready_r;
+  logic [    KEY_STATE_W-1:0]                     key_state;
+
+  // Reset values of the configuration registers
+  // Hold one victim's relocations and the map pages they can dirty
+  localparam int GC_RESERVE_W = $bits(cfg_r.gc_reserve);
+  localparam int WL_INTERVAL_W = $bits(cfg_r.wl_interval);
+  localparam int AGING_LIMIT_W = $bits(cfg_r.aging_limit);
+  localparam int HINT_THRESHOLD_W = $bits(cfg_r.hint_threshold);
+  localparam int GC_RESERVE_LEVEL = 2 + MAP_PAGE_UNITS;
+  localparam int GC_LOW_LEVEL = GC_RESERVE_LEVEL + 1 + MAP_PAGE_UNITS;
+  localparam logic [GC_RESERVE_W-1:0] GC_RESERVE_RESET = GC_RESERVE_W'(GC_RESERVE_LEVEL);
+  localparam logic [SB_W-1:0] GC_LOW_RESET = SB_W'(GC_LOW_LEVEL);
+  localparam logic [SB_W-1:0] GC_START_RESET = SB_W'(GC_LOW_LEVEL + 1);
+  localparam logic [SB_W-1:0] GC_STOP_RESET = SB_W'(GC_LOW_LEVEL + 3);
+  localparam logic [ECOUNT_W-1:0] WL_LIMIT_RESET = ECOUNT_W'(64);
+  localparam logic [WL_INTERVAL_W-1:0] WL_INTERVAL_RESET = WL_INTERVAL_W'(8);
+  localparam logic [AGING_LIMIT_W-1:0] AGING_LIMIT_RESET = AGING_LIMIT_W'(8);
+  localparam logic [HINT_THRESHOLD_W-1:0] HINT_THRESHOLD_RESET = HINT_THRESHOLD_W'(1024);
 
   // Counter state
   logic [          COUNTERS-1:0][  PROG_UNITS_W-1:0] event_amount;
@@ -210,14 +245,14 @@ module cfl_csr
   logic [2**COUNTER_INDEX_W-1:0][COUNTER_HIGH_W-1:0] capture_view;
 
   // Split the address
-  assign page = i_paddr[11:8];
-  assign word = i_paddr[7:2];
-  assign counter_index = i_paddr[7:3];
-  assign counter_high = i_paddr[2];
-  assign aligned = (i_paddr[1:0] == 2'b00);
+  assign page = i_paddr[APB_ADDR_W-1:OFFSET_W];
+  assign word = i_paddr[OFFSET_W-1:BYTE_W];
+  assign counter_index = i_paddr[OFFSET_W-1:OFFSET_W-COUNTER_INDEX_W];
+  assign counter_high = i_paddr[BYTE_W];
+  assign aligned = i_paddr[BYTE_W-1:0] == '0;
 
   // Widen the counters to every index the address can hold
-  assign counter_exists = 32'(counter_index) < COUNTERS;
+  assign counter_exists = int'(counter_index) < COUNTERS;
 
   always_comb begin
     count_view = '0;
@@ -249,30 +284,31 @@ module cfl_csr
         end
         WORD_GEOMETRY: begin
           readable = 1'b1;
-          read_data[3:0] = 4'(DIES);
-          read_data[7:4] = 4'(PLANES);
-          read_data[8] = HOST_MAP_EN;
-          read_data[9] = COLD_STREAM_EN;
-          read_data[10] = (MAP_PAGE_UNITS == 4);
-          read_data[31:16] = 16'(SUPERBLOCKS);
+          read_data[GEOMETRY_DIES+:GEOMETRY_COUNT_W] = GEOMETRY_COUNT_W'(DIES);
+          read_data[GEOMETRY_PLANES+:GEOMETRY_COUNT_W] = GEOMETRY_COUNT_W'(PLANES);
+          read_data[GEOMETRY_HOST_MAP] = HOST_MAP_EN;
+          read_data[GEOMETRY_COLD_STREAM] = COLD_STREAM_EN;
+          read_data[GEOMETRY_MAP_PAGE] = (MAP_PAGE_UNITS == UNITS_PER_PAGE);
+          read_data[GEOMETRY_SUPERBLOCKS+:GEOMETRY_SUPERBLOCKS_W] =
+              GEOMETRY_SUPERBLOCKS_W'(SUPERBLOCKS);
         end
         WORD_CTRL: begin
           writable = 1'b1;
         end
         WORD_STATUS: begin
           readable = 1'b1;
-          read_data[0] = block_ready_r;
-          read_data[1] = i_flash_live;
-          read_data[2] = i_read_only;
-          read_data[3] = i_gc_active;
-          read_data[4] = i_map_loss;
-          read_data[6:5] = key_state;
-          read_data[7] = i_gen_exhausted;
+          read_data[STATUS_SWEEP_DONE] = block_ready_r;
+          read_data[STATUS_FLASH_LIVE] = i_flash_live;
+          read_data[STATUS_READ_ONLY] = i_read_only;
+          read_data[STATUS_GC_ACTIVE] = i_gc_active;
+          read_data[STATUS_MAP_LOSS] = i_map_loss;
+          read_data[STATUS_KEY_STATE+:KEY_STATE_W] = key_state;
+          read_data[STATUS_GEN_EXHAUSTED] = i_gen_exhausted;
         end
         WORD_POOL: begin
           readable = 1'b1;
-          read_data[10:0] = i_free_count;
-          read_data[26:16] = i_retired_count;
+          read_data[POOL_FREE+:SB_COUNT_W] = i_free_count;
+          read_data[POOL_RETIRED+:SB_COUNT_W] = i_retired_count;
         end
         WORD_GC_START: begin
           readable = 1'b1;
@@ -287,7 +323,7 @@ module cfl_csr
         WORD_GC_RESERVE: begin
           readable = 1'b1;
           writable = 1'b1;
-          read_data[3:0] = cfg_r.gc_reserve;
+          read_data[GC_RESERVE_W-1:0] = cfg_r.gc_reserve;
         end
         WORD_GC_LOW: begin
           readable = 1'b1;
@@ -302,17 +338,17 @@ module cfl_csr
         WORD_WL_INTERVAL: begin
           readable = 1'b1;
           writable = 1'b1;
-          read_data[7:0] = cfg_r.wl_interval;
+          read_data[WL_INTERVAL_W-1:0] = cfg_r.wl_interval;
         end
         WORD_AGING_LIMIT: begin
           readable = 1'b1;
           writable = 1'b1;
-          read_data[7:0] = cfg_r.aging_limit;
+          read_data[AGING_LIMIT_W-1:0] = cfg_r.aging_limit;
         end
         WORD_HINT_THRESHOLD: begin
           readable = 1'b1;
           writable = 1'b1;
-          read_data[12:0] = cfg_r.hint_threshold;
+          read_data[HINT_THRESHOLD_W-1:0] = cfg_r.hint_threshold;
         end
         WORD_EPOCH: begin
           readable = 1'b1;
@@ -333,7 +369,7 @@ module cfl_csr
   end
 
   // Check access rights and strobes
-  assign access_error = i_pwrite ? (!writable || i_pstrb != 4'hF) : !readable;
+  assign access_error = i_pwrite ? (!writable || i_pstrb != '1) : !readable;
 
   // Sample each transfer the cycle before its access phase ends. The
   // registered ready lets the read mux take a whole cycle.
@@ -388,12 +424,12 @@ module cfl_csr
       case (word)
         WORD_GC_START:       cfg_r.gc_start <= i_pwdata[SB_W-1:0];
         WORD_GC_STOP:        cfg_r.gc_stop <= i_pwdata[SB_W-1:0];
-        WORD_GC_RESERVE:     cfg_r.gc_reserve <= i_pwdata[3:0];
+        WORD_GC_RESERVE:     cfg_r.gc_reserve <= i_pwdata[GC_RESERVE_W-1:0];
         WORD_GC_LOW:         cfg_r.gc_low <= i_pwdata[SB_W-1:0];
         WORD_WL_LIMIT:       cfg_r.wl_limit <= i_pwdata[ECOUNT_W-1:0];
-        WORD_WL_INTERVAL:    cfg_r.wl_interval <= i_pwdata[7:0];
-        WORD_AGING_LIMIT:    cfg_r.aging_limit <= i_pwdata[7:0];
-        WORD_HINT_THRESHOLD: cfg_r.hint_threshold <= i_pwdata[12:0];
+        WORD_WL_INTERVAL:    cfg_r.wl_interval <= i_pwdata[WL_INTERVAL_W-1:0];
+        WORD_AGING_LIMIT:    cfg_r.aging_limit <= i_pwdata[AGING_LIMIT_W-1:0];
+        WORD_HINT_THRESHOLD: cfg_r.hint_threshold <= i_pwdata[HINT_THRESHOLD_W-1:0];
         default:             ;
       endcase
     end
@@ -457,10 +493,10 @@ module cfl_csr
     event_amount = '0;
     event_amount[CNT_HOST_WRITE_UNITS] = PROG_UNITS_W'(i_evt_host_write_unit);
     event_amount[CNT_HOST_READ_UNITS] = PROG_UNITS_W'(i_evt_host_read_unit);
-    event_amount[CNT_PROG_HOST_UNITS] = i_evt_prog_host_units;
-    event_amount[CNT_PROG_GC_UNITS] = i_evt_prog_gc_units;
-    event_amount[CNT_PROG_MAP_UNITS] = i_evt_prog_map_units;
-    event_amount[CNT_PROG_SUMMARY_UNITS] = i_evt_prog_summary_units;
+    event_amount[CNT_PROG_HOST_UNITS] = PROG_UNITS_W'(i_evt_prog_host_unit);
+    event_amount[CNT_PROG_GC_UNITS] = PROG_UNITS_W'(i_evt_prog_gc_unit);
+    event_amount[CNT_PROG_MAP_UNITS] = PROG_UNITS_W'(i_evt_prog_map_unit);
+    event_amount[CNT_PROG_SUMMARY_UNITS] = PROG_UNITS_W'(i_evt_prog_summary_unit);
     event_amount[CNT_PROG_PAD_UNITS] = i_evt_prog_pad_units;
     event_amount[CNT_ERASES] = PROG_UNITS_W'(i_evt_erase);
     event_amount[CNT_FALLBACK_TAG] = PROG_UNITS_W'(i_evt_fallback_tag);

@@ -8,3 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*/cfl*_pkg.sv"
 // The allocator does not count forced writebacks or map pages apart yet.
 lint_off -rule UNUSEDSIGNAL -file "*/cfl_alloc_mout.sv" -match "*i_wbk*"
 lint_off -rule UNUSEDSIGNAL -file "*/cfl_alloc_sb.sv" -match "*i_vdelta*"
+
+// The allocator still reports the pool counts at full width, and the register
+// file takes only the bits that SUPERBLOCKS needs.
+lint_off -rule UNUSEDSIGNAL -file "*/cfl_top.sv" -match "*retired_count*"
