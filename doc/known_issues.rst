@@ -95,7 +95,7 @@ Weaknesses
   under map loss, and a later read of that LBA reads an erased or rewritten
   page and answers INTEGRITY.
 * The garbage-collection tests run for many minutes each in the simulator,
-  so they run on Poppy only and CI takes about forty minutes.
+  so they run on the first simulator only and CI takes about forty minutes.
 * A RAM wrapper's address assertion fired in reset from a random start
   state in the map unit's directory (fixed there). Other units have not been
   checked for the same case with many seeds.

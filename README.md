@@ -77,7 +77,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 | --- | --- |
 | `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (about forty minutes on eight cores) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
-| `make test` | every cocotb test, on both simulators except the long garbage-collection tests (`SIMS=poppy` for one) |
+| `make test` | every cocotb test, on both simulators except the long garbage-collection tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants` |
