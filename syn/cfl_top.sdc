@@ -12,7 +12,11 @@ set input_delay_min 50
 set output_delay_max 700
 set output_delay_min -20
 
-set data_inputs [all_inputs -no_clocks]
+# Leave the reset out of the input delays
+# Before placement the reset is one unbuffered net to every register, so a
+# delay on it would only report that net's load. Its paths stay untimed.
+set reset_port [get_ports i_rst_n]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
 set data_outputs [all_outputs]
 
 # Set the input delays
