@@ -35,40 +35,42 @@ KNOWN_FAILURES = read_known_failures()
 
 
 def read_run(run_dir):
-    """Return (verdict, passed, failed, known, notes) for one run folder."""
+    """Return (verdict, passed, failed, known, notes) for one run folder.
+
+    known lists the cases that failed and stand in the known-issues list.
+    """
     run_dir = Path(run_dir)
     status_file = run_dir / "status"
     results_file = run_dir / "results.xml"
     if not status_file.is_file():
-        return NO_RESULTS, 0, 1, 0, ["never ran"]
+        return NO_RESULTS, 0, 1, [], ["never ran"]
     status = int(status_file.read_text().strip() or -1)
     if status == TIMEOUT_STATUS:
-        return TIMED_OUT, 0, 1, 0, ["timed out"]
+        return TIMED_OUT, 0, 1, [], ["timed out"]
     if not results_file.is_file() or results_file.stat().st_size == 0:
-        return NO_RESULTS, 0, 1, 0, [f"no results, simulator exit {status}"]
+        return NO_RESULTS, 0, 1, [], [f"no results, simulator exit {status}"]
     try:
         cases = ET.parse(results_file).getroot().iter("testcase")
     except ET.ParseError as error:
-        return NO_RESULTS, 0, 1, 0, [f"unreadable results: {error}"]
+        return NO_RESULTS, 0, 1, [], [f"unreadable results: {error}"]
 
     # Count cases, treating skipped ones as failures and failures of the
     # known-issues list apart
     passed = 0
-    known = 0
+    known = []
     notes = []
     for case in cases:
         name = f"{case.get('classname')}.{case.get('name')}"
         bad = [child.tag for child in case if child.tag in ("failure", "error", "skipped")]
         if bad and bad[0] != "skipped" and name in KNOWN_FAILURES:
-            known += 1
-            print(f"    {name}: {bad[0]}, a known issue")
+            known.append(f"{name}: {bad[0]}")
         elif bad:
             notes.append(f"{name}: {bad[0]}")
         else:
             passed += 1
     failed = len(notes)
-    if passed + failed + known == 0:
-        return NO_RESULTS, 0, 1, 0, ["results hold no test case"]
+    if passed + failed + len(known) == 0:
+        return NO_RESULTS, 0, 1, [], ["results hold no test case"]
 
     # Count a nonzero exit as one more failure, because the simulator exits
     # nonzero when an assertion of the design fails, and that cannot be told
@@ -94,11 +96,23 @@ def main():
         verdict = max(verdict, run_verdict)
         total_passed += passed
         total_failed += failed
-        total_known += known
-        state = "PASS" if run_verdict == PASSED else "FAIL"
-        print(f"{state} {run}: {passed} passed, {failed} failed")
+        total_known += len(known)
+
+        # Call a run with only known failing cases besides passed ones a known failure
+        if run_verdict != PASSED:
+            state = "FAIL"
+        elif known:
+            state = "KNOWN FAIL"
+        else:
+            state = "PASS"
+        line = f"{state} {run}: {passed} passed, {failed} failed"
+        if known:
+            line += f", {len(known)} known failing"
+        print(line)
         for note in notes:
             print(f"    {note}")
+        for case in known:
+            print(f"    {case}, a known issue")
 
     if not args.runs:
         print("no runs given")
