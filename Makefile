@@ -73,14 +73,21 @@ SIMS ?= $(SIM) verilator
 # Verilator runs them several times slower
 FIRST_SIM_ONLY ?= test_gc_% test_write_target
 sims_of = $(if $(filter $(FIRST_SIM_ONLY),$(1)),$(firstword $(SIMS)),$(SIMS))
-TESTS ?= $(top_MODULES) $(map_MODULES)
 SEED ?= 1
 TEST_TIMEOUT ?= 3600
 
-# A module takes SEED_<module> if set, else SEED
-seed_of = $(or $(SEED_$(1)),$(SEED))
-bench_of = $(firstword $(foreach bench,$(BENCHES),$(if $(filter $(1),$($(bench)_MODULES)),$(bench))))
-run_dirs = $(foreach module,$(1),$(foreach sim,$(call sims_of,$(module)),$(BUILD)/$(sim)/$(call bench_of,$(module))/$(module)))
+# Run these modules once more from each extra seed, in run folders of their own
+# named <module>-seed<N>, so that reset is tried from several random start states
+EXTRA_SEED_MODULES ?= test_smoke test_reset
+EXTRA_SEEDS ?= 2 3 4
+SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-seed%))
+TESTS ?= $(top_MODULES) $(map_MODULES) $(SEED_RUNS)
+
+# A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
+module_of = $(firstword $(subst -seed, ,$(1)))
+seed_of = $(if $(findstring -seed,$(1)),$(lastword $(subst -seed, ,$(1))),$(or $(SEED_$(1)),$(SEED)))
+bench_of = $(firstword $(foreach bench,$(BENCHES),$(if $(filter $(call module_of,$(1)),$($(bench)_MODULES)),$(bench))))
+run_dirs = $(foreach run,$(1),$(foreach sim,$(call sims_of,$(call module_of,$(run))),$(BUILD)/$(sim)/$(call bench_of,$(run))/$(run)))
 
 # Query cocotb once, on first use
 COCOTB_CONFIG := $(PYTHON) -m cocotb_tools.config
@@ -89,13 +96,13 @@ COCOTB_SHARE = $(eval COCOTB_SHARE := $$(shell $(COCOTB_CONFIG) --share))$(COCOT
 GPI_USERS = $(eval GPI_USERS := $$(shell $(COCOTB_CONFIG) --libpython);$$(shell $(COCOTB_CONFIG) --pygpi-entry-point))$(GPI_USERS)
 PYGPI_PYTHON_BIN = $(eval PYGPI_PYTHON_BIN := $$(shell $(COCOTB_CONFIG) --python-bin))$(PYGPI_PYTHON_BIN)
 
-# Run one test module and check its results: $(1) bench, $(2) module,
+# Run one test module and check its results: $(1) bench, $(2) run,
 # $(3) simulator, $(4) command, $(5) extra environment
 define run_cocotb
 @rm -rf $(BUILD)/$(3)/$(1)/$(2) && mkdir -p $(BUILD)/$(3)/$(1)/$(2)
 @echo "== $(2) on $(3), seed $(call seed_of,$(2))"
 @set +e; \
-COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) TOPLEVEL_LANG=verilog \
+COCOTB_TEST_MODULES=$(call module_of,$(2)) COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) TOPLEVEL_LANG=verilog \
 COCOTB_RANDOM_SEED=$(call seed_of,$(2)) $(if $(TESTCASE),COCOTB_TEST_FILTER='$(TESTCASE)') \
 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(3)/$(1)/$(2))/results.xml \
 PYTHONPATH=$(abspath $($(1)_DIR)):$(abspath dv)$(if $(PYTHONPATH),:$(PYTHONPATH)) \
@@ -105,10 +112,10 @@ echo $${PIPESTATUS[0]} > $(BUILD)/$(3)/$(1)/$(2)/status
 @$(PYTHON) dv/check_results.py $(BUILD)/$(3)/$(1)/$(2)
 endef
 
-# Targets of one module: $(1) bench, $(2) module
+# Targets of one run: $(1) bench, $(2) run
 define module_rules
 .PHONY: $(2) run-$(SIM)-$(2) run-verilator-$(2)
-$(2): $(foreach sim,$(call sims_of,$(2)),run-$(sim)-$(2))
+$(2): $(foreach sim,$(call sims_of,$(call module_of,$(2))),run-$(sim)-$(2))
 
 run-$(SIM)-$(2):
 	$$(call run_cocotb,$(1),$(2),$(SIM),$$(call sim_command,$$($(1)_SOURCES) $$(addprefix -G,$$($(1)_PARAMS)),$$($(1)_TOPLEVEL),$$(call seed_of,$(2)),$$($(1)_DUT)))
@@ -116,7 +123,8 @@ run-$(SIM)-$(2):
 run-verilator-$(2): verilator-$(1)
 	$$(call run_cocotb,$(1),$(2),verilator,$(BUILD)/verilator/$(1)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$$(call seed_of,$(2)),COCOTB_TRUST_INERTIAL_WRITES=1)
 endef
-$(foreach bench,$(BENCHES),$(foreach module,$($(bench)_MODULES),$(eval $(call module_rules,$(bench),$(module)))))
+bench_runs = $($(1)_MODULES) $(filter $(addsuffix -seed%,$($(1)_MODULES)),$(SEED_RUNS))
+$(foreach bench,$(BENCHES),$(foreach run,$(call bench_runs,$(bench)),$(eval $(call module_rules,$(bench),$(run)))))
 
 # Refuse a bench without test modules unless TESTS picks the modules
 EMPTY_BENCHES := $(strip $(if $(filter file,$(origin TESTS)),$(foreach bench,$(BENCHES),$(if $($(bench)_MODULES),,$(bench)))))
