@@ -6,7 +6,8 @@ const
   GROUP_SIZE: 2;
   VICTIM_UNITS: 2;
   HOST_UNITS: 6;
-  GC_UNITS: 6;
+  GC_UNITS: 2;
+  MAP_UNITS: 4;
   WRITE_LIMIT: 2;
   UNMAP_LIMIT: 1;
   READ_LIMIT: 2;
@@ -17,7 +18,8 @@ const
 
   HOST_BASE: VICTIM_UNITS;
   GC_BASE: VICTIM_UNITS + HOST_UNITS;
-  UNIT_COUNT: VICTIM_UNITS + HOST_UNITS + GC_UNITS;
+  MAP_BASE: VICTIM_UNITS + HOST_UNITS + GC_UNITS;
+  UNIT_COUNT: VICTIM_UNITS + HOST_UNITS + GC_UNITS + MAP_UNITS;
 
   -- victim contents at start
   VICTIM_LBA0: 0;
@@ -25,16 +27,17 @@ const
 
 type
   lba_t: 0..LBA_COUNT-1;
-  wbuf_t: 0..WBUF_COUNT-1;
+  wbuf_t: scalarset(WBUF_COUNT);
   ver_t: 0..VERSION_MAX;
   ppa_t: 0..UNIT_COUNT-1;
   epoch_t: 0..1;
   host_ptr_t: 0..HOST_UNITS;
   gc_ptr_t: 0..GC_UNITS;
+  map_ptr_t: 0..MAP_UNITS;
   reads_t: 0..LBA_COUNT;
   count_t: 0..LBA_COUNT+1;
 
-  sb_t: enum {SB_VICTIM, SB_HOST, SB_GC};
+  sb_t: enum {SB_VICTIM, SB_HOST, SB_GC, SB_MAP};
 
   kind_t: enum {UNMAPPED, MAPPED, BUFFERED};
   entry_t: record
@@ -86,7 +89,9 @@ type
     new: ppa_t;
   end;
 
-  mshr_state_t: enum {M_IDLE, M_WAIT_WB, M_READ};
+  -- A miss fills from flash, or by a slot read from the metadata slot of
+  -- its segment's writeback
+  mshr_state_t: enum {M_IDLE, M_SLOT_READ, M_READ};
 
   -- requests into cfl_map
   host_req_op_t: enum {HQ_LOOKUP, HQ_WRITE, HQ_UNMAP};
@@ -131,7 +136,9 @@ var
   unit: array [ppa_t] of unit_t;
   host_ptr: host_ptr_t;
   gc_ptr: gc_ptr_t;
+  map_ptr: map_ptr_t;
   valid_count: array [sb_t] of count_t;
+  map_count: array [sb_t] of 0..1;
 
   -- host side
   cmd: array [lba_t] of cmd_t;
@@ -152,9 +159,13 @@ var
   mshr: mshr_state_t;
   mshr_ppa: ppa_t;
   directory: ppa_t;
+  -- The writeback table entry holds its metadata slot (wb_page) until the
+  -- program is done and no slot read of it is outstanding
   wb_active: boolean;
   wb_ppa: ppa_t;
   wb_page: page_t;
+  wb_done: boolean;
+  slot_read: boolean;
   evictions: 0..EVICT_LIMIT;
   epoch: epoch_t;
   epoch_reads: array [epoch_t] of reads_t;
@@ -182,8 +193,10 @@ begin
     return SB_VICTIM;
   elsif p < GC_BASE then
     return SB_HOST;
-  else
+  elsif p < MAP_BASE then
     return SB_GC;
+  else
+    return SB_MAP;
   endif;
 end;
 
@@ -229,7 +242,7 @@ function l2p(l: lba_t): entry_t;
 begin
   if present then
     return cache[l];
-  elsif wb_active then
+  elsif wb_active & !wb_done then
     return wb_page[l];
   else
     return unit[directory].page[l];
@@ -251,7 +264,7 @@ begin
 end;
 
 -- Place one unit at the GC stream's write point
-procedure place_gc(c: content_t; l: lba_t; v: ver_t; p: page_t);
+procedure place_gc(c: content_t; l: lba_t; v: ver_t);
 begin
   assert gc_ptr < GC_UNITS "GC stream overflow";
   undefine unit[GC_BASE + gc_ptr];
@@ -260,10 +273,21 @@ begin
   if c = C_DATA then
     unit[GC_BASE + gc_ptr].lba := l;
     unit[GC_BASE + gc_ptr].ver := v;
-  elsif c = C_MAP then
-    unit[GC_BASE + gc_ptr].page := p;
   endif;
   gc_ptr := gc_ptr + 1;
+end;
+
+-- Place one unit at the map stream's write point
+procedure place_map(c: content_t; p: page_t);
+begin
+  assert map_ptr < MAP_UNITS "map stream overflow";
+  undefine unit[MAP_BASE + map_ptr];
+  unit[MAP_BASE + map_ptr].state := U_PLACED;
+  unit[MAP_BASE + map_ptr].content := c;
+  if c = C_MAP then
+    unit[MAP_BASE + map_ptr].page := p;
+  endif;
+  map_ptr := map_ptr + 1;
 end;
 
 -- Pad the open die group of a stream if it holds ppa p
@@ -281,50 +305,70 @@ begin
 end;
 
 procedure pad_gc_open();
-var dummy_lba: lba_t; dummy_ver: ver_t; dummy_page: page_t;
-begin
-  undefine dummy_lba;
-  undefine dummy_ver;
-  undefine dummy_page;
-  while gc_ptr % GROUP_SIZE != 0 do
-    place_gc(C_PAD, dummy_lba, dummy_ver, dummy_page);
-  endwhile;
-end;
-
-procedure pad_gc(p: ppa_t);
-begin
-  if unit[p].state = U_PLACED & (p - GC_BASE) / GROUP_SIZE = gc_ptr / GROUP_SIZE then
-    pad_gc_open();
-  endif;
-end;
-
--- Copy the segment out to the GC stream and free the slot
-procedure write_back();
 var dummy_lba: lba_t; dummy_ver: ver_t;
 begin
   undefine dummy_lba;
   undefine dummy_ver;
+  while gc_ptr % GROUP_SIZE != 0 do
+    place_gc(C_PAD, dummy_lba, dummy_ver);
+  endwhile;
+end;
+
+-- Pad the map stream's open die group if it holds the writeback in flight
+procedure pad_map_writeback();
+var dummy_page: page_t;
+begin
+  undefine dummy_page;
+  if wb_active & !wb_done then
+    if (wb_ppa - MAP_BASE) / GROUP_SIZE = map_ptr / GROUP_SIZE then
+      while map_ptr % GROUP_SIZE != 0 do
+        place_map(C_PAD, dummy_page);
+      endwhile;
+    endif;
+  endif;
+end;
+
+-- Copy the segment out to the map stream and free the cache slot
+procedure write_back();
+begin
+  assert !wb_active "second writeback of the segment in flight";
   wb_active := true;
-  wb_ppa := GC_BASE + gc_ptr;
+  wb_done := false;
+  slot_read := false;
+  wb_ppa := MAP_BASE + map_ptr;
   wb_page := cache;
-  place_gc(C_MAP, dummy_lba, dummy_ver, cache);
+  place_map(C_MAP, cache);
   present := false;
   dirty := false;
   undefine cache;
 end;
 
--- Start a miss, or merge into the MSHR already open
+-- Free the writeback table entry and its metadata slot
+procedure free_writeback();
+begin
+  wb_active := false;
+  wb_done := false;
+  slot_read := false;
+  undefine wb_ppa;
+  undefine wb_page;
+end;
+
+-- Start a miss, or merge into the MSHR already open. A miss to a segment
+-- whose writeback is in flight reads the writeback's metadata slot and asks
+-- for no pad.
 procedure start_miss();
 begin
   if mshr = M_IDLE then
     if wb_active then
-      cover "a miss waits on the writeback of its segment" true;
-      mshr := M_WAIT_WB;
-      pad_gc(wb_ppa);
+      cover "a miss fills by slot read" true;
+      mshr := M_SLOT_READ;
+      slot_read := true;
     else
       mshr := M_READ;
       mshr_ppa := directory;
     endif;
+  else
+    cover "a second request waits behind a slot read" mshr = M_SLOT_READ;
   endif;
 end;
 
@@ -452,6 +496,7 @@ begin
   else
     gc_phase := G_FINISH;
     pad_gc_open();
+    pad_map_writeback();
   endif;
 end;
 
@@ -480,6 +525,7 @@ begin
   gc_req.valid := false;
   gc_phase := G_FINISH;
   pad_gc_open();
+  pad_map_writeback();
 end;
 
 -- start state
@@ -501,9 +547,13 @@ begin
   unit[VICTIM_MAP].page[1] := unmapped_entry();
   host_ptr := 0;
   gc_ptr := 0;
-  valid_count[SB_VICTIM] := 2;
-  valid_count[SB_HOST] := 0;
-  valid_count[SB_GC] := 0;
+  map_ptr := 0;
+  for s: sb_t do
+    valid_count[s] := 0;
+    map_count[s] := 0;
+  endfor;
+  valid_count[SB_VICTIM] := 1;
+  map_count[SB_VICTIM] := 1;
 
   for l: lba_t do
     finish_cmd(l);
@@ -538,9 +588,7 @@ begin
   mshr := M_IDLE;
   undefine mshr_ppa;
   directory := VICTIM_MAP;
-  wb_active := false;
-  undefine wb_ppa;
-  undefine wb_page;
+  free_writeback();
   evictions := 0;
   epoch := 0;
   epoch_reads[0] := 0;
@@ -760,18 +808,34 @@ ruleset g: 0..GC_UNITS/GROUP_SIZE-1 do
         else
           error "GC got a program completion it does not expect";
         endif;
-      elsif unit[p].content = C_MAP then
-        -- Point the directory at the new page and retire the writeback
-        if wb_active & wb_ppa = p then
-          valid_count[sb_of(directory)] := valid_count[sb_of(directory)] - 1;
+      endif;
+    endfor;
+  end;
+endruleset;
+
+-- Program a full map die group
+ruleset g: 0..MAP_UNITS/GROUP_SIZE-1 do
+  rule "flash programs map die group"
+    forall i: 0..GROUP_SIZE-1 do
+      unit[MAP_BASE + g*GROUP_SIZE + i].state = U_PLACED
+    endforall
+  ==>
+  var p: ppa_t;
+  begin
+    for i: 0..GROUP_SIZE-1 do
+      p := MAP_BASE + g*GROUP_SIZE + i;
+      unit[p].state := U_PROGRAMMED;
+      if unit[p].content = C_MAP then
+        -- Point the directory at the new page, and free the writeback's
+        -- slot unless a slot read of it is outstanding
+        if wb_active & !wb_done & wb_ppa = p then
+          map_count[sb_of(directory)] := map_count[sb_of(directory)] - 1;
           directory := p;
-          count_up(p);
-          wb_active := false;
-          undefine wb_ppa;
-          undefine wb_page;
-          if mshr = M_WAIT_WB then
-            mshr := M_READ;
-            mshr_ppa := directory;
+          map_count[sb_of(p)] := map_count[sb_of(p)] + 1;
+          wb_done := true;
+          cover "a writeback program completes during a slot read" slot_read;
+          if !slot_read then
+            free_writeback();
           endif;
         else
           error "map got a writeback completion it does not expect";
@@ -792,6 +856,29 @@ begin
   assert unit[mshr_ppa].state = U_PROGRAMMED "map read of an unprogrammed or erased unit";
   assert unit[mshr_ppa].content = C_MAP "map read returned a data unit";
   cache := unit[mshr_ppa].page;
+  present := true;
+  dirty := false;
+  mshr := M_IDLE;
+  undefine mshr_ppa;
+  replay_waiters();
+end;
+
+-- The flash side answers a slot read from its buffer, and the map fills
+-- from the beats and frees the slot if the program is already done
+rule "map takes slot read fill"
+  mshr = M_SLOT_READ
+==>
+begin
+  assert !present "fill into a present segment";
+  if !wb_active | !slot_read then
+    error "slot read of a freed metadata slot";
+  endif;
+  cover "a slot read completes after its writeback program" wb_done;
+  cache := wb_page;
+  slot_read := false;
+  if wb_done then
+    free_writeback();
+  endif;
   present := true;
   dirty := false;
   mshr := M_IDLE;
@@ -895,7 +982,7 @@ rule "map takes GC request"
   gc_req.valid & !gc_req.held
 ==>
 begin
-  if gc_req.op = GQ_FORCE & (directory != VICTIM_MAP | wb_active) then
+  if gc_req.op = GQ_FORCE & (directory != VICTIM_MAP | (wb_active & !wb_done)) then
     -- The page leaves the victim when the writeback in flight lands
     gc_take_force();
   elsif !present then
@@ -956,16 +1043,15 @@ end;
 rule "GC reads and places live unit"
   gc_phase = G_READ
 ==>
-var p: ppa_t; dummy_page: page_t;
+var p: ppa_t;
 begin
-  undefine dummy_page;
   p := VICTIM_LBA0;
   assert unit[p].state = U_PROGRAMMED & unit[p].content = C_DATA "GC read of a bad unit";
   reloc.state := R_PLACED;
   reloc.lba := unit[p].lba;
   reloc.old := p;
   reloc.new := GC_BASE + gc_ptr;
-  place_gc(C_DATA, unit[p].lba, unit[p].ver, dummy_page);
+  place_gc(C_DATA, unit[p].lba, unit[p].ver);
   gc_check_map_page();
 end;
 
@@ -993,6 +1079,7 @@ begin
   if mshr = M_READ then
     assert sb_of(mshr_ppa) != SB_VICTIM "erase under an outstanding map read";
   endif;
+  assert map_count[SB_VICTIM] = 0 "victim erased with a live map page";
   for p: 0..VICTIM_UNITS-1 do
     undefine unit[p];
     unit[p].state := U_ERASED;
@@ -1031,8 +1118,21 @@ end;
 
 invariant "valid counts match the map"
   forall s: sb_t do
-    valid_count[s] = (sb_of(directory) = s ? 1 : 0) + live_in(0, s) + live_in(1, s)
+    valid_count[s] = live_in(0, s) + live_in(1, s)
   endforall;
+
+invariant "map page counts match the directory"
+  forall s: sb_t do
+    map_count[s] = (sb_of(directory) = s ? 1 : 0)
+  endforall;
+
+invariant "a held writeback slot holds the directory's page"
+  wb_active & wb_done ->
+    (slot_read & forall l: lba_t do
+       wb_page[l].kind = unit[directory].page[l].kind &
+       (wb_page[l].kind = MAPPED -> wb_page[l].ppa = unit[directory].page[l].ppa) &
+       (wb_page[l].kind = BUFFERED -> wb_page[l].wbuf = unit[directory].page[l].wbuf)
+     endforall);
 
 invariant "L2P holds the latest data"
   forall l: lba_t do

@@ -6,7 +6,7 @@ const
   MSHR_COUNT: 2;
   WAITER_COUNT: 2;
   WBUF_COUNT: 2;
-  LOOKUP_LIMIT: 3;
+  LOOKUP_LIMIT: 2;
   WRITE_LIMIT: 2;
   UNMAP_LIMIT: 1;
   TICKET_COUNT: 8;
@@ -56,7 +56,7 @@ type
     writes: boolean;
   end;
 
-  mshr_state_t: enum {M_FREE, M_STREAM, M_WAIT_WB, M_READ, M_REPLAY};
+  mshr_state_t: enum {M_FREE, M_STREAM, M_SLOT_READ, M_READ, M_REPLAY};
   mshr_entry_t: record
     state: mshr_state_t;
     seg: seg_t;
@@ -64,11 +64,14 @@ type
     waiter: array [waiter_t] of req_t;
   end;
 
-  wb_state_t: enum {WB_FREE, WB_STREAM, WB_PROGRAM};
+  -- WB_DONE: programmed and the directory moved, with the slot held for a
+  -- slot read
+  wb_state_t: enum {WB_FREE, WB_STREAM, WB_PROGRAM, WB_DONE};
   wb_entry_t: record
     state: wb_state_t;
     seg: seg_t;
     page: word_t;
+    reading: boolean;
   end;
 
   wbuf_state_t: enum {W_FREE, W_WRITE, W_COMMITTED, W_CAS};
@@ -260,13 +263,16 @@ begin
   endswitch;
 end;
 
--- Pick the MSHR state that follows the victim's stream-out
-function after_stream(s: seg_t): mshr_state_t;
+-- Pick the MSHR state that follows the victim's stream-out. A segment
+-- with its writeback in flight fills by a slot read, which holds the
+-- writeback's metadata slot from now until the fill.
+procedure after_stream(m: mshr_t);
 begin
-  if wbt.state != WB_FREE & wbt.seg = s then
-    return M_WAIT_WB;
+  if wbt.state != WB_FREE & wbt.seg = mshr[m].seg then
+    mshr[m].state := M_SLOT_READ;
+    wbt.reading := true;
   else
-    return M_READ;
+    mshr[m].state := M_READ;
   endif;
 end;
 
@@ -291,6 +297,7 @@ begin
     for m: mshr_t do
       if mshr[m].state != M_FREE & mshr[m].seg = s & mshr[m].count < WAITER_COUNT then
         cover "a request merges into an MSHR" true;
+        cover "a request merges into an MSHR during a slot read" mshr[m].state = M_SLOT_READ;
         mshr[m].waiter[mshr[m].count] := r;
         mshr[m].count := mshr[m].count + 1;
         left := true;
@@ -301,7 +308,7 @@ begin
     left := true;
   elsif free_mshr() & !slot_held & !slot_in_pipeline() &
         !(slot_valid & slot_dirty & wbt.state != WB_FREE) then
-    cover "a miss waits on its segment's writeback" after_stream(s) = M_WAIT_WB & !(slot_valid & slot_dirty);
+    cover "a miss fills by slot read" wbt.state != WB_FREE & wbt.seg = s & !(slot_valid & slot_dirty);
     -- Miss with a victim. A dirty victim takes the writeback entry now.
     placed := false;
     for m: mshr_t do
@@ -314,9 +321,10 @@ begin
         if slot_valid & slot_dirty then
           wbt.state := WB_STREAM;
           wbt.seg := slot_tag;
+          wbt.reading := false;
           mshr[m].state := M_STREAM;
         else
-          mshr[m].state := after_stream(s);
+          after_stream(m);
         endif;
       endif;
     endfor;
@@ -511,7 +519,29 @@ ruleset m: mshr_t do
     assert wbt.state = WB_STREAM "stream-out without a writeback entry";
     wbt.page := bank;
     wbt.state := WB_PROGRAM;
-    mshr[m].state := after_stream(mshr[m].seg);
+    after_stream(m);
+  end;
+
+  -- The flash side answers a slot read from the writeback's metadata slot.
+  -- It is issued once the page has been streamed out.
+  rule "slot read completes"
+    mshr[m].state = M_SLOT_READ & !(wbt.state = WB_STREAM & wbt.seg = mshr[m].seg)
+  ==>
+  begin
+    if wbt.state = WB_FREE | wbt.seg != mshr[m].seg | !wbt.reading then
+      error "slot read of a freed metadata slot";
+    endif;
+    cover "a slot read completes after its writeback program" wbt.state = WB_DONE;
+    bank := wbt.page;
+    slot_valid := true;
+    slot_tag := mshr[m].seg;
+    slot_dirty := false;
+    mshr[m].state := M_REPLAY;
+    wbt.reading := false;
+    if wbt.state = WB_DONE then
+      undefine wbt;
+      wbt.state := WB_FREE;
+    endif;
   end;
 
   -- Fill the slot from the page the directory points at
@@ -519,7 +549,7 @@ ruleset m: mshr_t do
     mshr[m].state = M_READ
   ==>
   begin
-    assert !(wbt.state != WB_FREE & wbt.seg = mshr[m].seg) "map read while the segment's writeback is in flight";
+    assert !((wbt.state = WB_STREAM | wbt.state = WB_PROGRAM) & wbt.seg = mshr[m].seg) "map read while the segment's writeback is in flight";
     bank := flash[mshr[m].seg];
     slot_valid := true;
     slot_tag := mshr[m].seg;
@@ -534,13 +564,13 @@ rule "writeback program done"
 ==>
 begin
   flash[wbt.seg] := wbt.page;
-  for m: mshr_t do
-    if mshr[m].state = M_WAIT_WB & mshr[m].seg = wbt.seg then
-      mshr[m].state := M_READ;
-    endif;
-  endfor;
-  undefine wbt;
-  wbt.state := WB_FREE;
+  cover "a writeback program completes during a slot read" wbt.reading;
+  if wbt.reading then
+    wbt.state := WB_DONE;
+  else
+    undefine wbt;
+    wbt.state := WB_FREE;
+  endif;
 end;
 
 -- clock
