@@ -82,15 +82,22 @@ module cfl_fsch
   localparam int PLANE_SEL_W = (PLANES > 1) ? $clog2(PLANES) : 1;
   localparam int DIE_SEL_W = (DIES > 1) ? $clog2(DIES) : 1;
   localparam int HOST_UNITS = 2 ** UID_W;
-  localparam int SOURCES = DIES + 1;
+  localparam int SOURCES = DIES + 2;
   localparam int SRC_W = $clog2(SOURCES);
   localparam int ZERO_SOURCE = DIES;
+  localparam int SLOT_SOURCE = DIES + 1;
+  localparam int SLOT_DEPTH = MSHRS;
   localparam logic [OPID_W-1:0] ZERO_ID_BASE = OPID_W'(1) << (OPID_W - 1);
 
   typedef struct packed {
     logic [UID_W-1:0]   uid;
     logic [HSLOT_W-1:0] slot;
   } zero_entry_t;
+
+  typedef struct packed {
+    logic [META_SLOT_W-1:0] dest;
+    logic [META_SLOT_W-1:0] src;
+  } slot_entry_t;
 
   // Leave the sweep and wait for an idle flash side
   logic sweep_done_r;
@@ -125,6 +132,8 @@ module cfl_fsch
   logic [DIES-1:0] erase_room;
   logic zero_full;
   logic zero_empty;
+  logic slot_full;
+  logic slot_empty;
   logic hrd_accept;
   logic mrd_accept;
   logic grd_accept;
@@ -144,7 +153,7 @@ module cfl_fsch
   end
 
   assign o_hrd_ready = sweep_done_r && (i_hrd.zero ? !zero_full : |(hrd_die_hit & hrd_room));
-  assign o_mrd_ready = sweep_done_r && |(mrd_die_hit & mrd_room);
+  assign o_mrd_ready = sweep_done_r && (i_mrd.slot_read ? !slot_full : |(mrd_die_hit & mrd_room));
   assign o_grd_ready = sweep_done_r && |(grd_die_hit & grd_room);
   assign o_srd_ready = sweep_done_r && |(srd_die_hit & srd_room);
   assign o_prog_ready = sweep_done_r && |(prog_die_hit & prog_room);
@@ -180,6 +189,30 @@ module cfl_fsch
       .o_full     (zero_full)
   );
 
+  // Queue slot reads apart from the dies as well, because the flash side
+  // answers them from its buffer
+  slot_entry_t slot_push_entry;
+  slot_entry_t slot_head;
+  logic slot_grant;
+  slot_entry_t slot_r;
+
+  assign slot_push_entry.dest = i_mrd.mslot;
+  assign slot_push_entry.src  = i_mrd.src_mslot;
+
+  cfl_fsch_fifo #(
+      .DEPTH(SLOT_DEPTH),
+      .WIDTH($bits(slot_entry_t))
+  ) u_slot (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (mrd_accept && i_mrd.slot_read),
+      .i_push_data(slot_push_entry),
+      .i_pop      (slot_grant),
+      .o_head     (slot_head),
+      .o_empty    (slot_empty),
+      .o_full     (slot_full)
+  );
+
   // Die queues
   logic [DIES-1:0] die_request;
   logic [DIES-1:0] die_grant;
@@ -210,8 +243,9 @@ module cfl_fsch
         .i_hrd_push   (hrd_accept && !i_hrd.zero && hrd_die_hit[die]),
         .i_hrd        (i_hrd),
         .o_hrd_room   (hrd_room[die]),
-        .i_mrd_push   (mrd_accept && mrd_die_hit[die]),
-        .i_mrd        (i_mrd),
+        .i_mrd_push   (mrd_accept && !i_mrd.slot_read && mrd_die_hit[die]),
+        .i_mrd_ppa    (i_mrd.ppa),
+        .i_mrd_mslot  (i_mrd.mslot),
         .o_mrd_room   (mrd_room[die]),
         .i_grd_push   (grd_accept && grd_die_hit[die]),
         .i_grd        (i_grd),
@@ -251,8 +285,12 @@ module cfl_fsch
   logic grant_valid;
   logic [SRC_W-1:0] grant_src;
   logic grant_zero;
+  logic grant_slot;
+  logic grant_bypass;
 
-  assign grant_zero = (grant_src == SRC_W'(ZERO_SOURCE));
+  assign grant_zero   = (grant_src == SRC_W'(ZERO_SOURCE));
+  assign grant_slot   = (grant_src == SRC_W'(SLOT_SOURCE));
+  assign grant_bypass = grant_zero || grant_slot;
 
   cfl_fsch_idfree #(
       .COUNT(DIE_OPS),
@@ -260,7 +298,7 @@ module cfl_fsch
   ) u_die_ids (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_alloc  (grant_valid && !grant_zero),
+      .i_alloc  (grant_valid && !grant_bypass),
       .o_id     (die_id),
       .o_any    (die_id_any),
       .i_free   (free_die_valid),
@@ -273,14 +311,14 @@ module cfl_fsch
   ) u_zero_ids (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_alloc  (zero_grant),
+      .i_alloc  (zero_grant || slot_grant),
       .o_id     (zero_id),
       .o_any    (zero_id_any),
       .i_free   (free_zero_valid),
       .i_free_id(free_zero_index)
   );
 
-  // Round-robin over the dies and the zero-fill queue
+  // Round-robin over the dies, the zero-fill queue and the slot reads
   logic [SOURCES-1:0] request;
   logic [SRC_W-1:0] last_src_r;
   logic [SRC_W-1:0] high_src;
@@ -302,6 +340,7 @@ module cfl_fsch
       request[die] = live_r && die_request[die] && die_id_any;
     end
     request[ZERO_SOURCE] = live_r && !zero_empty && zero_id_any;
+    request[SLOT_SOURCE] = live_r && !slot_empty && zero_id_any;
     high_src = '0;
     low_src = '0;
     high_found = 1'b0;
@@ -332,24 +371,35 @@ module cfl_fsch
     end
   end
 
-  // Pop a zero-fill read at its grant, so that the next one can be granted at once
+  // Pop a bypass read at its grant, so that the next one can be granted at once
   assign zero_grant = grant_valid && grant_zero;
+  assign slot_grant = grant_valid && grant_slot;
 
   always_ff @(posedge i_clk) begin
     if (zero_grant) begin
       zero_slot_r <= zero_head.slot;
+    end
+    if (slot_grant) begin
+      slot_r <= slot_head;
     end
   end
 
   // Select the beat of the active operation
   always_comb begin
     cur_beat = '0;
-    cur_beat.op = FOP_ZERO;
     cur_beat.last = 1'b1;
-    cur_beat.unit_mask = UNITS_PER_PAGE'(1);
-    cur_beat.slot[0].pool = POOL_HOST;
-    cur_beat.slot[0].index = zero_slot_r;
-    if (src_r != SRC_W'(ZERO_SOURCE)) begin
+    if (src_r == SRC_W'(SLOT_SOURCE)) begin
+      cur_beat.op = FOP_SLOT_READ;
+      cur_beat.slot[0].pool = POOL_META;
+      cur_beat.slot[0].index = SLOT_IDX_W'(slot_r.dest) * SLOT_IDX_W'(UNITS_PER_PAGE);
+      cur_beat.slot[1].pool = POOL_META;
+      cur_beat.slot[1].index = SLOT_IDX_W'(slot_r.src) * SLOT_IDX_W'(UNITS_PER_PAGE);
+    end else if (src_r == SRC_W'(ZERO_SOURCE)) begin
+      cur_beat.op = FOP_ZERO;
+      cur_beat.unit_mask = UNITS_PER_PAGE'(1);
+      cur_beat.slot[0].pool = POOL_HOST;
+      cur_beat.slot[0].index = zero_slot_r;
+    end else begin
       cur_beat = die_beat[src_r[DIE_SEL_W-1:0]];
     end
     cur_beat.id = id_r;
@@ -360,13 +410,13 @@ module cfl_fsch
       active_r      <= 1'b0;
       src_r         <= '0;
       id_r          <= '0;
-      last_src_r    <= SRC_W'(ZERO_SOURCE);
+      last_src_r    <= SRC_W'(SOURCES - 1);
       fdesc_valid_r <= 1'b0;
     end else begin
       if (grant_valid) begin
         active_r   <= 1'b1;
         src_r      <= grant_src;
-        id_r       <= grant_zero ? (ZERO_ID_BASE | OPID_W'(zero_id)) : OPID_W'(die_id);
+        id_r       <= grant_bypass ? (ZERO_ID_BASE | OPID_W'(zero_id)) : OPID_W'(die_id);
         last_src_r <= grant_src;
       end else if (take && cur_beat.last) begin
         active_r <= 1'b0;
@@ -416,13 +466,15 @@ module cfl_fsch
       .i_fcomp_valid     (i_fcomp_valid && o_fcomp_ready),
       .i_fcomp           (i_fcomp),
       .i_alloc_valid     (grant_valid),
-      .i_alloc_id        (grant_zero ? (ZERO_ID_BASE | OPID_W'(zero_id)) : OPID_W'(die_id)),
+      .i_alloc_id        (grant_bypass ? (ZERO_ID_BASE | OPID_W'(zero_id)) : OPID_W'(die_id)),
       .i_alloc_class     (alloc_class),
       .i_alloc_die       (DIE_W'(grant_src)),
       .i_alloc_tag       (alloc_tag),
       .i_alloc_planes    (alloc_planes),
       .i_alloc_uid       (zero_head.uid),
-      .i_route_valid     (take && (src_r != SRC_W'(ZERO_SOURCE))),
+      .i_alloc_slot_read (grant_slot),
+      .i_alloc_mslot     (slot_head.dest),
+      .i_route_valid     (take && (src_r < SRC_W'(DIES))),
       .i_route_index     (id_r[DIE_OP_W-1:0]),
       .i_route_plane     (cur_beat.plane[PLANE_SEL_W-1:0]),
       .i_route_units     (route_units),
@@ -535,6 +587,10 @@ module cfl_fsch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mrd_accept |-> !mslot_busy_r[i_mrd.mslot]
       || (o_mrd_done_valid && (o_mrd_done.mslot == i_mrd.mslot)));
+  a_slot_read_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mrd_valid && i_mrd.slot_read |-> i_mrd.ppa == '0
+      && 32'(i_mrd.src_mslot) >= MSLOT_WBT_BASE && 32'(i_mrd.src_mslot) < MSLOT_WBT_BASE + WBT_ENTRIES);
   a_mslot_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mrd_done_valid |-> mslot_busy_r[o_mrd_done.mslot]);
@@ -580,7 +636,7 @@ module cfl_fsch
       && 32'(i_hrd.ppa.sb) < SUPERBLOCKS && 32'(i_hrd.ppa.page) < PAGES);
   a_mrd_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_valid |-> 32'(i_mrd.ppa.die) < DIES
+      i_mrd_valid && !i_mrd.slot_read |-> 32'(i_mrd.ppa.die) < DIES
       && 32'(i_mrd.ppa.sb) < SUPERBLOCKS && 32'(i_mrd.ppa.page) < PAGES);
   a_grd_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,9 +21,10 @@ module cfl_fsch_dieq
     input  hrd_req_t i_hrd,
     output logic     o_hrd_room,
 
-    input  logic     i_mrd_push,
-    input  mrd_req_t i_mrd,
-    output logic     o_mrd_room,
+    input  logic                   i_mrd_push,
+    input  ppa_t                   i_mrd_ppa,
+    input  logic [META_SLOT_W-1:0] i_mrd_mslot,
+    output logic                   o_mrd_room,
 
     input  logic     i_grd_push,
     input  grd_req_t i_grd,
@@ -93,9 +94,14 @@ module cfl_fsch_dieq
     oob_t [UNITS_PER_PAGE-1:0]   oob;
   } prog_entry_t;
 
+  typedef struct packed {
+    ppa_t                   ppa;
+    logic [META_SLOT_W-1:0] mslot;
+  } mread_entry_t;
+
   localparam int HREAD_W = $bits(hread_entry_t);
   localparam int GREAD_W = $bits(gread_entry_t);
-  localparam int MREAD_W = $bits(mrd_req_t);
+  localparam int MREAD_W = $bits(mread_entry_t);
   localparam int SREAD_W = $bits(srd_req_t);
   localparam int PROG_W = $bits(prog_entry_t);
 
@@ -189,10 +195,14 @@ module cfl_fsch_dieq
   assign o_srd_room = !sr_full;
 
   // Map read queue
-  mrd_req_t mr_head;
+  mread_entry_t mr_push_entry;
+  mread_entry_t mr_head;
   logic mr_pop;
   logic mr_empty;
   logic mr_full;
+
+  assign mr_push_entry.ppa   = i_mrd_ppa;
+  assign mr_push_entry.mslot = i_mrd_mslot;
 
   cfl_fsch_fifo #(
       .DEPTH(MREAD_DEPTH),
@@ -201,7 +211,7 @@ module cfl_fsch_dieq
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_push     (i_mrd_push),
-      .i_push_data(i_mrd),
+      .i_push_data(mr_push_entry),
       .i_pop      (mr_pop),
       .o_head     (mr_head),
       .o_empty    (mr_empty),
@@ -660,8 +670,8 @@ module cfl_fsch_dieq
       busy_r && plan_class_r == CLASS_W'(CLASS_GREAD) && plan_summary_r |-> !sr_empty);
   a_mrd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_push |-> 32'(i_mrd.ppa.plane) < PLANES
-      && 32'(i_mrd.ppa.unit) + MAP_PAGE_UNITS <= UNITS_PER_PAGE);
+      i_mrd_push |-> 32'(i_mrd_ppa.plane) < PLANES
+      && 32'(i_mrd_ppa.unit) + MAP_PAGE_UNITS <= UNITS_PER_PAGE);
   a_prog_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_prog_push |-> 32'(i_prog.plane) < PLANES);

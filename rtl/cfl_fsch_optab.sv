@@ -18,13 +18,15 @@ module cfl_fsch_optab
     input logic   i_fcomp_valid,
     input fcomp_t i_fcomp,
 
-    input logic               i_alloc_valid,
-    input logic [ OPID_W-1:0] i_alloc_id,
-    input logic [CLASS_W-1:0] i_alloc_class,
-    input logic [  DIE_W-1:0] i_alloc_die,
-    input logic [   SB_W-1:0] i_alloc_tag,
-    input logic [ PLANES-1:0] i_alloc_planes,
-    input logic [  UID_W-1:0] i_alloc_uid,
+    input logic                   i_alloc_valid,
+    input logic [     OPID_W-1:0] i_alloc_id,
+    input logic [    CLASS_W-1:0] i_alloc_class,
+    input logic [      DIE_W-1:0] i_alloc_die,
+    input logic [       SB_W-1:0] i_alloc_tag,
+    input logic [     PLANES-1:0] i_alloc_planes,
+    input logic [      UID_W-1:0] i_alloc_uid,
+    input logic                   i_alloc_slot_read,
+    input logic [META_SLOT_W-1:0] i_alloc_mslot,
 
     input logic                                 i_route_valid,
     input logic [      DIE_OP_W-1:0]            i_route_index,
@@ -75,9 +77,11 @@ module cfl_fsch_optab
   logic [DIE_OPS-1:0][PLANES-1:0][UNITS_PER_PAGE-1:0] op_units_r;
   logic [DIE_OPS-1:0][PLANES-1:0][UNITS_PER_PAGE-1:0][UID_W-1:0] op_route_r;
 
-  // Zero-fill operations
+  // Operations that bypass the dies: zero fills and slot reads
   logic [ZERO_OPS-1:0] zero_valid_r;
   logic [ZERO_OPS-1:0][UID_W-1:0] zero_uid_r;
+  logic [ZERO_OPS-1:0] zero_sread_r;
+  logic [ZERO_OPS-1:0][META_SLOT_W-1:0] zero_mslot_r;
 
   // Completion beat
   logic comp_valid_r;
@@ -125,6 +129,7 @@ module cfl_fsch_optab
   logic match_taken;
   logic match_done;
   logic match_zero;
+  logic match_slot;
   logic routed;
   logic die_free;
 
@@ -156,6 +161,7 @@ module cfl_fsch_optab
   assign match_done = die_known && (comp_r.kind == FCK_DONE)
       && ((entry_class == CLASS_W'(CLASS_PROG)) || (entry_class == CLASS_W'(CLASS_ERASE)));
   assign match_zero = zero_known && (comp_r.kind == FCK_READ);
+  assign match_slot = match_zero && zero_sread_r[zero_index];
   assign routed = match_read || match_taken || match_done || match_zero;
   assign die_free = (match_read && comp_r.last) || match_done;
 
@@ -222,7 +228,9 @@ module cfl_fsch_optab
 
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid && i_alloc_id[OPID_W-1]) begin
-      zero_uid_r[i_alloc_id[ZERO_OP_W-1:0]] <= i_alloc_uid;
+      zero_uid_r[i_alloc_id[ZERO_OP_W-1:0]]   <= i_alloc_uid;
+      zero_sread_r[i_alloc_id[ZERO_OP_W-1:0]] <= i_alloc_slot_read;
+      zero_mslot_r[i_alloc_id[ZERO_OP_W-1:0]] <= i_alloc_mslot;
     end
   end
 
@@ -243,18 +251,19 @@ module cfl_fsch_optab
       o_hdone_mask <= '0;
       if (match_read && (entry_class == CLASS_W'(CLASS_HREAD))) begin
         o_hdone_mask <= entry_units;
-      end else if (match_zero) begin
+      end else if (match_zero && !match_slot) begin
         o_hdone_mask <= UNITS_PER_PAGE'(1);
       end
-      o_mrd_done_valid   <= match_read && comp_r.last && (entry_class == CLASS_W'(CLASS_MREAD));
-      o_grd_done_valid   <= match_read && (entry_class == CLASS_W'(CLASS_GREAD));
-      o_srd_done_valid   <= match_read && comp_r.last && (entry_class == CLASS_W'(CLASS_SREAD));
-      o_prog_evt_valid   <= match_taken || (match_done && (entry_class == CLASS_W'(CLASS_PROG)));
+      o_mrd_done_valid   <= (match_read && comp_r.last && (entry_class == CLASS_W'(CLASS_MREAD)))
+          || match_slot;
+      o_grd_done_valid <= match_read && (entry_class == CLASS_W'(CLASS_GREAD));
+      o_srd_done_valid <= match_read && comp_r.last && (entry_class == CLASS_W'(CLASS_SREAD));
+      o_prog_evt_valid <= match_taken || (match_done && (entry_class == CLASS_W'(CLASS_PROG)));
       o_erase_done_valid <= match_done && (entry_class == CLASS_W'(CLASS_ERASE));
-      o_free_die_valid   <= die_known && die_free;
-      o_free_zero_valid  <= match_zero;
-      o_evt_unknown      <= live_beat && !routed;
-      o_evt_stale        <= comp_valid_r && comp_stale_r;
+      o_free_die_valid <= die_known && die_free;
+      o_free_zero_valid <= match_zero;
+      o_evt_unknown <= live_beat && !routed;
+      o_evt_stale <= comp_valid_r && comp_stale_r;
     end
   end
 
@@ -267,8 +276,13 @@ module cfl_fsch_optab
         o_hdone_uid[0] <= zero_uid_r[zero_index];
       end
 
-      o_mrd_done.mslot  <= op_tag_r[die_index][META_SLOT_W-1:0];
-      o_mrd_done.fail   <= op_fail_r[die_index] || (unit_fail != '0);
+      // A slot read fails on any fail bit, because it has no unit mask
+      o_mrd_done.mslot <= op_tag_r[die_index][META_SLOT_W-1:0];
+      o_mrd_done.fail  <= op_fail_r[die_index] || (unit_fail != '0);
+      if (is_zero_id) begin
+        o_mrd_done.mslot <= zero_mslot_r[zero_index];
+        o_mrd_done.fail  <= comp_r.fail != '0;
+      end
 
       o_srd_done.mslot  <= op_tag_r[die_index][META_SLOT_W-1:0];
       o_srd_done.fail   <= op_fail_r[die_index] || (unit_fail != '0);

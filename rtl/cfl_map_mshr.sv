@@ -35,6 +35,8 @@ module cfl_map_mshr
     output logic                                     o_claim_valid,
     output logic       [     SLOT_W-1:0]             o_claim_slot,
     output logic       [      SEG_W-1:0]             o_claim_seg,
+    output logic                                     o_claim_refill,
+    output logic       [      WBT_W-1:0]             o_claim_wbt,
     output logic                                     o_release_valid,
     output logic       [     SLOT_W-1:0]             o_release_slot,
     output logic                                     o_release_dirty,
@@ -46,6 +48,9 @@ module cfl_map_mshr
     input  logic                                     i_wbt_hit,
     input  logic       [      WBT_W-1:0]             i_wbt_hit_index,
     input  logic                                     i_wbt_free_valid,
+    input  logic       [WBT_ENTRIES-1:0]             i_wbt_placed,
+    input  logic       [WBT_ENTRIES-1:0]             i_wbt_freed,
+    output logic       [WBT_ENTRIES-1:0]             o_wbt_read_hold,
     output logic                                     o_wbt_alloc_valid,
     output logic       [      SEG_W-1:0]             o_wbt_alloc_seg,
     output logic       [     SLOT_W-1:0]             o_wbt_alloc_slot,
@@ -54,8 +59,7 @@ module cfl_map_mshr
     output logic                                     o_clean_valid,
     output logic       [     SLOT_W-1:0]             o_clean_slot,
     output logic                                     o_force_done,
-    input  logic                                     i_wbt_release_valid,
-    input  logic       [      WBT_W-1:0]             i_wbt_release_index,
+    output logic                                     o_force_drop,
     input  logic                                     i_evict_done_valid,
     input  logic       [     MSHR_W-1:0]             i_evict_done_mshr,
     output logic                                     o_dir_valid,
@@ -69,7 +73,6 @@ module cfl_map_mshr
     input  logic                                     i_mrd_ready,
     output mrd_req_t                                 o_mrd,
     output logic                                     o_evt_map_read,
-    output logic       [WBT_ENTRIES-1:0]             o_wbt_waited,
     output logic                                     o_wbt_full_wait,
     output logic                                     o_arm_valid,
     output logic       [     MSHR_W-1:0]             o_arm_mshr,
@@ -82,50 +85,52 @@ module cfl_map_mshr
 
   localparam int SEG_IDX_W = $clog2(SEG_ENTRIES);
 
-  mshr_state_e [ MSHRS-1:0]             state_r;
-  logic        [ MSHRS-1:0][ SEG_W-1:0] seg_r;
-  logic        [ MSHRS-1:0][SLOT_W-1:0] slot_r;
-  logic        [ MSHRS-1:0]             evict_r;
-  logic        [ MSHRS-1:0]             wbt_wait_r;
-  logic        [ MSHRS-1:0][ WBT_W-1:0] wbt_index_r;
-  logic        [ MSHRS-1:0][ PPA_W-1:0] ppa_r;
+  mshr_state_e [      MSHRS-1:0]             state_r;
+  logic        [      MSHRS-1:0][ SEG_W-1:0] seg_r;
+  logic        [      MSHRS-1:0][SLOT_W-1:0] slot_r;
+  logic        [      MSHRS-1:0]             evict_r;
+  logic        [      MSHRS-1:0]             sread_r;
+  logic        [      MSHRS-1:0][ WBT_W-1:0] wbt_index_r;
+  logic        [      MSHRS-1:0][ PPA_W-1:0] ppa_r;
 
-  logic                                 mrd_valid_r;
-  logic        [MSHR_W-1:0]             mrd_mshr_r;
-  ppa_t                                 mrd_ppa_r;
+  logic                                      mrd_valid_r;
+  logic        [     MSHR_W-1:0]             mrd_mshr_r;
+  ppa_t                                      mrd_ppa_r;
+  logic                                      mrd_sread_r;
+  logic        [META_SLOT_W-1:0]             mrd_src_r;
 
-  logic        [ MSHRS-1:0]             match;
-  logic        [ MSHRS-1:0]             idle;
-  logic        [ MSHRS-1:0]             want_dir;
-  logic        [ MSHRS-1:0]             want_mrd;
-  logic        [ MSHRS-1:0]             ready;
-  logic        [ MSHRS-1:0]             alloc_vector;
-  logic        [ MSHRS-1:0]             dir_vector;
-  logic        [ MSHRS-1:0]             mrd_vector;
-  logic        [ MSHRS-1:0]             start_vector;
-  logic        [MSHR_W-1:0]             match_mshr;
-  logic        [MSHR_W-1:0]             alloc_mshr;
-  logic        [MSHR_W-1:0]             mrd_pick;
+  logic        [      MSHRS-1:0]             match;
+  logic        [      MSHRS-1:0]             idle;
+  logic        [      MSHRS-1:0]             want_dir;
+  logic        [      MSHRS-1:0]             want_mrd;
+  logic        [      MSHRS-1:0]             ready;
+  logic        [      MSHRS-1:0]             alloc_vector;
+  logic        [      MSHRS-1:0]             dir_vector;
+  logic        [      MSHRS-1:0]             mrd_vector;
+  logic        [      MSHRS-1:0]             start_vector;
+  logic        [     MSHR_W-1:0]             match_mshr;
+  logic        [     MSHR_W-1:0]             alloc_mshr;
+  logic        [     MSHR_W-1:0]             mrd_pick;
 
-  logic                                 external;
-  logic                                 merge;
-  logic                                 hit;
-  logic                                 evict;
-  logic                                 miss_ok;
-  logic                                 allocate;
-  logic                                 replay_go;
-  logic                                 replay_force;
-  logic                                 replay_drop;
-  logic        [ SEG_W-1:0]             a_seg;
-  logic                                 forced;
-  logic                                 force_drop;
-  logic                                 force_copy;
-  logic                                 copy_now;
-  logic                                 copy_replay;
-  logic                                 mrd_load;
-  logic                                 mrd_fire;
-  logic                                 wbt_released;
-  logic                                 wbt_wait;
+  logic                                      external;
+  logic                                      merge;
+  logic                                      hit;
+  logic                                      evict;
+  logic                                      miss_ok;
+  logic                                      allocate;
+  logic                                      replay_go;
+  logic                                      replay_force;
+  logic                                      replay_drop;
+  logic        [      SEG_W-1:0]             a_seg;
+  logic                                      forced;
+  logic                                      force_drop;
+  logic                                      force_copy;
+  logic                                      copy_now;
+  logic                                      copy_replay;
+  logic                                      mrd_load;
+  logic                                      mrd_fire;
+  logic                                      wbt_released;
+  logic                                      slot_read;
 
   function automatic logic [MSHRS-1:0] lowest(input logic [MSHRS-1:0] vector);
     return vector & ~(vector - MSHRS'(1));
@@ -211,10 +216,16 @@ module cfl_map_mshr
   assign o_clean_slot = copy_replay ? slot_r[i_replay_mshr] : i_hit_slot;
   assign o_force_done = copy_now || copy_replay || replay_drop || (external && force_drop);
 
+  // A dropped force waits on the writeback in flight, which no miss pads any
+  // more, so that writeback is padded like a forced copy
+  assign o_force_drop = replay_drop || (external && force_drop);
+
   // Claim the victim, and log a dirty one or a forced copy for writeback
   assign o_claim_valid = allocate;
   assign o_claim_slot = i_victim_slot;
   assign o_claim_seg = a_seg;
+  assign o_claim_refill = slot_read;
+  assign o_claim_wbt = i_wbt_hit_index;
   assign o_wbt_alloc_valid = (allocate && evict) || o_clean_valid;
   assign o_wbt_alloc_seg = o_clean_valid ? o_a_seg : i_victim_seg;
   assign o_wbt_alloc_slot = o_clean_valid ? o_clean_slot : i_victim_slot;
@@ -229,9 +240,10 @@ module cfl_map_mshr
   // so the loss outlives its eviction
   assign o_release_dirty = i_fill_lost[i_replay_mshr];
 
-  // A miss on a segment under writeback waits for it, unless it ends now
-  assign wbt_released = i_wbt_release_valid && (i_wbt_release_index == i_wbt_hit_index);
-  assign wbt_wait = i_wbt_hit && !wbt_released;
+  // A miss on a segment under writeback fills from the writeback's metadata
+  // slot, unless the entry is freed now and the directory already moved
+  assign wbt_released = i_wbt_freed[i_wbt_hit_index];
+  assign slot_read = i_wbt_hit && !wbt_released;
 
   // Ask for the lowest MSHR's directory read
   assign o_dir_valid = |want_dir;
@@ -247,9 +259,11 @@ module cfl_map_mshr
   assign mrd_load = (!mrd_valid_r) && (|want_mrd) && i_flash_live;
 
   assign o_mrd_valid = mrd_valid_r;
+  assign o_mrd.slot_read = mrd_sread_r;
+  assign o_mrd.src_mslot = mrd_src_r;
   assign o_mrd.ppa = mrd_ppa_r;
   assign o_mrd.mslot = META_SLOT_W'(MSLOT_MSHR_BASE) + META_SLOT_W'(mrd_mshr_r);
-  assign o_evt_map_read = mrd_fire;
+  assign o_evt_map_read = mrd_fire && !mrd_sread_r;
 
   assign o_arm_valid = mrd_fire;
   assign o_arm_mshr = mrd_mshr_r;
@@ -260,14 +274,17 @@ module cfl_map_mshr
   // MSHR states
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= {MSHRS{MSHR_IDLE}};
-      evict_r    <= '0;
-      wbt_wait_r <= '0;
+      state_r <= {MSHRS{MSHR_IDLE}};
+      evict_r <= '0;
+      sread_r <= '0;
     end else begin
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
         case (state_r[mshr])
+          // A slot read waits until the whole page has left for its slot
           MSHR_WAIT: begin
-            if (!evict_r[mshr] && !wbt_wait_r[mshr]) begin
+            if (!evict_r[mshr] && sread_r[mshr] && i_wbt_placed[wbt_index_r[mshr]]) begin
+              state_r[mshr] <= MSHR_MRD;
+            end else if (!evict_r[mshr] && !sread_r[mshr]) begin
               state_r[mshr] <= MSHR_DIR;
             end
           end
@@ -320,11 +337,11 @@ module cfl_map_mshr
           evict_r[mshr] <= 1'b0;
         end
 
-        // Writeback of the segment itself
+        // Slot read of the segment's writeback, outstanding until the fill
         if (allocate && (alloc_mshr == MSHR_W'(mshr))) begin
-          wbt_wait_r[mshr] <= wbt_wait;
-        end else if (i_wbt_release_valid && (i_wbt_release_index == wbt_index_r[mshr])) begin
-          wbt_wait_r[mshr] <= 1'b0;
+          sread_r[mshr] <= slot_read;
+        end else if ((state_r[mshr] == MSHR_FILL) && i_complete[mshr]) begin
+          sread_r[mshr] <= 1'b0;
         end
       end
     end
@@ -350,23 +367,28 @@ module cfl_map_mshr
       mrd_valid_r <= 1'b0;
       mrd_mshr_r  <= '0;
       mrd_ppa_r   <= '0;
+      mrd_sread_r <= 1'b0;
+      mrd_src_r   <= '0;
     end else begin
       if (mrd_load) begin
         mrd_valid_r <= 1'b1;
-        mrd_mshr_r  <= mrd_pick;
-        mrd_ppa_r   <= ppa_r[mrd_pick];
+        mrd_mshr_r <= mrd_pick;
+        mrd_ppa_r <= sread_r[mrd_pick] ? '0 : ppa_r[mrd_pick];
+        mrd_sread_r <= sread_r[mrd_pick];
+        mrd_src_r   <= sread_r[mrd_pick] ?
+            META_SLOT_W'(MSLOT_WBT_BASE) + META_SLOT_W'(wbt_index_r[mrd_pick]) : '0;
       end else if (mrd_fire) begin
         mrd_valid_r <= 1'b0;
       end
     end
   end
 
-  // Writebacks that a miss waits on, and a miss waiting for a free entry
+  // Writebacks whose slot a miss reads, and a miss waiting for a free entry
   always_comb begin
-    o_wbt_waited = '0;
+    o_wbt_read_hold = '0;
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      if (wbt_wait_r[mshr]) begin
-        o_wbt_waited[wbt_index_r[mshr]] = 1'b1;
+      if (sread_r[mshr]) begin
+        o_wbt_read_hold[wbt_index_r[mshr]] = 1'b1;
       end
     end
   end
@@ -444,6 +466,20 @@ module cfl_map_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_evict_done_valid |-> evict_r[i_evict_done_mshr])
   else $error("cfl_map_mshr: writeback end for MSHR %0d that has none", i_evict_done_mshr);
+
+  // A slot read names a live writeback of its own segment, and a flash read
+  // never reads a segment whose writeback is in flight
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_sread
+    a_sread_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sread_r[mshr] |-> state_r[mshr] inside {MSHR_WAIT, MSHR_MRD, MSHR_MRD_SENT, MSHR_FILL})
+    else $error("cfl_map_mshr: slot read of MSHR %0d in state %0d", mshr, state_r[mshr]);
+  end
+
+  a_sread_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mrd_load && sread_r[mrd_pick] |-> i_wbt_placed[wbt_index_r[mrd_pick]])
+  else $error("cfl_map_mshr: slot read of a writeback not yet placed");
 
   // Handshake outputs hold until taken
   a_mrd_stable :

@@ -7,49 +7,50 @@ module cfl_map_pipe
     localparam int WORDS = SEG_ENTRIES / LANES,
     localparam int WORD_W = $clog2(WORDS)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_b_load,
-    input  mapreq_t                     i_b_req,
-    input  logic        [   SLOT_W-1:0] i_b_slot,
-    output logic                        o_b_ready,
-    output logic                        o_b_read,
-    output logic        [   SLOT_W-1:0] o_b_slot,
-    output logic        [   WORD_W-1:0] o_b_word,
-    input  logic                        i_st_want,
-    input  logic        [   SLOT_W-1:0] i_st_slot,
-    output logic                        o_d_write,
-    output logic        [   SLOT_W-1:0] o_d_slot,
-    output logic        [   WORD_W-1:0] o_d_word,
-    output logic        [   BANK_W-1:0] o_d_data,
-    output logic        [   SLOT_W-1:0] o_c_slot,
-    input  logic        [   BANK_W-1:0] i_c_rdata,
-    input  logic                        i_epoch,
-    output logic                        o_join,
-    output logic                        o_lookup_valid,
-    output mrsp_t                       o_lookup,
-    output logic                        o_commit_valid,
-    output logic        [    WBI_W-1:0] o_commit_wbi,
-    output logic                        o_acas_rsp_valid,
-    output cas_rsp_t                    o_acas_rsp,
-    output logic                        o_wake_valid,
-    output logic        [    WBI_W-1:0] o_wake_wbi,
-    output logic                        o_gchk_rsp_valid,
-    output logic        [GC_PEND_W-1:0] o_gchk_rsp_id,
-    output logic                        o_gchk_rsp_live,
-    output logic                        o_xrd_rsp_valid,
-    output logic        [    LBA_W-1:0] o_xrd_rsp_lba,
-    output l2p_t                        o_xrd_rsp_entry,
-    output logic                        o_queue_push,
-    output queued_rsp_t                 o_queue_entry,
-    input  logic                        i_queue_room,
-    input  logic                        i_urgent,
-    output logic                        o_vdelta_valid,
-    input  logic                        i_vdelta_ready,
-    output vdelta_t                     o_vdelta,
-    input  logic                        i_dv_valid,
-    input  vdelta_t                     i_dv,
-    output logic                        o_dv_accept
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_b_load,
+    input  mapreq_t                       i_b_req,
+    input  logic        [     SLOT_W-1:0] i_b_slot,
+    output logic                          o_b_ready,
+    output logic                          o_b_read,
+    output logic        [     SLOT_W-1:0] o_b_slot,
+    output logic        [     WORD_W-1:0] o_b_word,
+    input  logic                          i_st_want,
+    input  logic        [     SLOT_W-1:0] i_st_slot,
+    output logic                          o_d_write,
+    output logic        [     SLOT_W-1:0] o_d_slot,
+    output logic        [     WORD_W-1:0] o_d_word,
+    output logic        [     BANK_W-1:0] o_d_data,
+    output logic        [     SLOT_W-1:0] o_c_slot,
+    output logic        [CACHE_SLOTS-1:0] o_busy_slots,
+    input  logic        [     BANK_W-1:0] i_c_rdata,
+    input  logic                          i_epoch,
+    output logic                          o_join,
+    output logic                          o_lookup_valid,
+    output mrsp_t                         o_lookup,
+    output logic                          o_commit_valid,
+    output logic        [      WBI_W-1:0] o_commit_wbi,
+    output logic                          o_acas_rsp_valid,
+    output cas_rsp_t                      o_acas_rsp,
+    output logic                          o_wake_valid,
+    output logic        [      WBI_W-1:0] o_wake_wbi,
+    output logic                          o_gchk_rsp_valid,
+    output logic        [  GC_PEND_W-1:0] o_gchk_rsp_id,
+    output logic                          o_gchk_rsp_live,
+    output logic                          o_xrd_rsp_valid,
+    output logic        [      LBA_W-1:0] o_xrd_rsp_lba,
+    output l2p_t                          o_xrd_rsp_entry,
+    output logic                          o_queue_push,
+    output queued_rsp_t                   o_queue_entry,
+    input  logic                          i_queue_room,
+    input  logic                          i_urgent,
+    output logic                          o_vdelta_valid,
+    input  logic                          i_vdelta_ready,
+    output vdelta_t                       o_vdelta,
+    input  logic                          i_dv_valid,
+    input  vdelta_t                       i_dv,
+    output logic                          o_dv_accept
 );
 
   localparam int SEG_IDX_W = $clog2(SEG_ENTRIES);
@@ -153,6 +154,20 @@ module cfl_map_pipe
   assign c_word   = c_req_r.lba[SEG_IDX_W-1:LANE_W];
   assign c_lane   = c_req_r.lba[LANE_W-1:0];
   assign o_c_slot = c_slot_r;
+
+  // Slots that stages B to D use
+  always_comb begin
+    o_busy_slots = '0;
+    if (b_valid_r) begin
+      o_busy_slots[b_slot_r] = 1'b1;
+    end
+    if (c_valid_r) begin
+      o_busy_slots[c_slot_r] = 1'b1;
+    end
+    if (d_valid_r) begin
+      o_busy_slots[d_slot_r] = 1'b1;
+    end
+  end
 
   always_comb begin
     if (!c_first_r) begin

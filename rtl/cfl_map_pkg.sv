@@ -78,11 +78,14 @@ package cfl_map_pkg;
     MSHR_REPLAY   = 4'd8
   } mshr_state_e;
 
-  typedef enum logic [1:0] {
-    WBT_FREE   = 2'd0,
-    WBT_STREAM = 2'd1,
-    WBT_OUT    = 2'd2,
-    WBT_DONE   = 2'd3
+  // A writeback entry stays HELD after its directory update while a slot
+  // read of its metadata slot is outstanding
+  typedef enum logic [2:0] {
+    WBT_FREE   = 3'd0,
+    WBT_STREAM = 3'd1,
+    WBT_OUT    = 3'd2,
+    WBT_DONE   = 3'd3,
+    WBT_HELD   = 3'd4
   } wbt_state_e;
 
 endpackage

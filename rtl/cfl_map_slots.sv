@@ -5,29 +5,33 @@ module cfl_map_slots
 #(
     localparam int SLOTS = CACHE_SLOTS
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic [ SEG_W-1:0] i_seg,
-    output logic              o_hit,
-    output logic [SLOT_W-1:0] o_hit_slot,
-    input  logic              i_touch_valid,
-    input  logic [SLOT_W-1:0] i_touch_slot,
-    input  logic              i_claim_valid,
-    input  logic [SLOT_W-1:0] i_claim_slot,
-    input  logic [ SEG_W-1:0] i_claim_seg,
-    input  logic              i_release_valid,
-    input  logic [SLOT_W-1:0] i_release_slot,
-    input  logic              i_release_dirty,
-    input  logic              i_dirty_valid,
-    input  logic [SLOT_W-1:0] i_dirty_slot,
-    input  logic              i_clean_valid,
-    input  logic [SLOT_W-1:0] i_clean_slot,
-    input  logic [ SLOTS-1:0] i_pin,
-    output logic              o_victim_valid,
-    output logic [SLOT_W-1:0] o_victim_slot,
-    output logic              o_victim_occupied,
-    output logic              o_victim_dirty,
-    output logic [ SEG_W-1:0] o_victim_seg
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic [      SEG_W-1:0] i_seg,
+    output logic                   o_hit,
+    output logic [     SLOT_W-1:0] o_hit_slot,
+    input  logic                   i_touch_valid,
+    input  logic [     SLOT_W-1:0] i_touch_slot,
+    input  logic                   i_claim_valid,
+    input  logic [     SLOT_W-1:0] i_claim_slot,
+    input  logic [      SEG_W-1:0] i_claim_seg,
+    input  logic                   i_claim_refill,
+    input  logic [      WBT_W-1:0] i_claim_wbt,
+    input  logic [WBT_ENTRIES-1:0] i_wbt_freed,
+    input  logic                   i_release_valid,
+    input  logic [     SLOT_W-1:0] i_release_slot,
+    input  logic                   i_release_dirty,
+    input  logic                   i_dirty_valid,
+    input  logic [     SLOT_W-1:0] i_dirty_slot,
+    input  logic                   i_clean_valid,
+    input  logic [     SLOT_W-1:0] i_clean_slot,
+    input  logic [      SLOTS-1:0] i_pin,
+    input  logic [      SLOTS-1:0] i_busy,
+    output logic                   o_victim_valid,
+    output logic [     SLOT_W-1:0] o_victim_slot,
+    output logic                   o_victim_occupied,
+    output logic                   o_victim_dirty,
+    output logic [      SEG_W-1:0] o_victim_seg
 );
 
   localparam int PAIRS = SLOTS * (SLOTS - 1) >> 1;
@@ -36,6 +40,11 @@ module cfl_map_slots
   logic [SLOTS-1:0]            owned_r;
   logic [SLOTS-1:0]            dirty_r;
   logic [SLOTS-1:0][SEG_W-1:0] tag_r;
+
+  // Slots filled by a slot read, with the writeback entry still in flight
+  logic [SLOTS-1:0]            refill_r;
+  logic [SLOTS-1:0][WBT_W-1:0] refill_wbt_r;
+  logic [SLOTS-1:0]            held;
 
   // One bit per pair of slots i < j, set when slot i was used after slot j
   logic [PAIRS-1:0]            newer_r;
@@ -87,10 +96,16 @@ module cfl_map_slots
   assign o_hit_slot = encode(hit_vector);
 
   // Pick the lowest free slot, else the least recently used resident one.
-  // A slot whose forced copy is in flight is never the victim.
+  // A slot whose forced copy is in flight is never the victim, and neither
+  // is a dirty slot whose segment's earlier writeback is still in flight,
+  // because a segment has one writeback in flight at most. With those held
+  // back, a slot that the pipeline uses may be the least recent, so it is
+  // left out and the miss waits for the pipeline instead.
+  assign held = refill_r & dirty_r;
+
   always_comb begin
     free_vector = ~valid_r & ~owned_r & ~i_pin;
-    eligible = valid_r & ~owned_r & ~i_pin;
+    eligible = valid_r & ~owned_r & ~i_pin & ~held & ~i_busy;
     for (int slot = 0; slot < SLOTS; slot++) begin
       oldest[slot] = eligible[slot];
       for (int other = 0; other < SLOTS; other++) begin
@@ -130,11 +145,21 @@ module cfl_map_slots
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
-      owned_r <= '0;
-      dirty_r <= '0;
-      newer_r <= '0;
+      valid_r  <= '0;
+      owned_r  <= '0;
+      dirty_r  <= '0;
+      newer_r  <= '0;
+      refill_r <= '0;
     end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (i_wbt_freed[refill_wbt_r[slot]]) begin
+          refill_r[slot] <= 1'b0;
+        end
+      end
+      if (i_claim_valid) begin
+        refill_r[i_claim_slot] <= i_claim_refill;
+      end
+
       newer_r <= newer_nxt;
       if (i_claim_valid) begin
         valid_r[i_claim_slot] <= 1'b0;
@@ -163,7 +188,8 @@ module cfl_map_slots
 
   always_ff @(posedge i_clk) begin
     if (i_claim_valid) begin
-      tag_r[i_claim_slot] <= i_claim_seg;
+      tag_r[i_claim_slot]        <= i_claim_seg;
+      refill_wbt_r[i_claim_slot] <= i_claim_wbt;
     end
   end
 
@@ -194,18 +220,23 @@ module cfl_map_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_vector))
   else $error("cfl_map_slots: several LRU victims");
 
-  // Eight MSHRs and the forced copies leave slots to choose from
+  // Every writeback entry pins or holds one slot at most, so a free MSHR
+  // always finds a victim
+  if (SLOTS < MSHRS + WBT_ENTRIES) begin : g_bad_slots
+    $error("cfl_map_slots: too few slots for the MSHRs and writeback entries");
+  end
+
   a_victim_exists :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      owned_r | i_pin
-  ) < SLOTS |-> o_victim_valid)
+      owned_r
+  ) < MSHRS && i_busy == '0 |-> o_victim_valid)
   else $error("cfl_map_slots: no victim with %0d slots owned", $countones(owned_r));
 
   a_pin_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      owned_r | i_pin
-  ) <= MSHRS + FORCED_COPIES)
-  else $error("cfl_map_slots: %0d slots owned or pinned", $countones(owned_r | i_pin));
+      i_pin | (held & ~owned_r)
+  ) <= WBT_ENTRIES)
+  else $error("cfl_map_slots: %0d slots pinned or held", $countones(i_pin | held));
 
   // Pinned slots hold a segment, and a copy never meets a claim of its slot
   a_pin_resident :

@@ -21,6 +21,7 @@ module cfl_map_wbt
     output logic       [CACHE_SLOTS-1:0]            o_pin,
     output logic       [        WBT_W:0]            o_copy_count,
     input  logic                                    i_force_pad,
+    input  logic                                    i_force_drop,
     input  logic                                    i_d_write,
     input  logic       [     SLOT_W-1:0]            i_d_slot,
     output logic                                    o_st_want,
@@ -38,8 +39,10 @@ module cfl_map_wbt
     input  wbk_place_t                              i_wbk_place,
     input  logic                                    i_wbk_done_valid,
     input  wbk_done_t                               i_wbk_done,
-    input  logic       [WBT_ENTRIES-1:0]            i_waited,
     input  logic                                    i_full_wait,
+    input  logic       [WBT_ENTRIES-1:0]            i_read_hold,
+    output logic       [WBT_ENTRIES-1:0]            o_placed,
+    output logic       [WBT_ENTRIES-1:0]            o_freed,
     output logic                                    o_padp_valid,
     input  logic                                    i_padp_ready,
     output ppa_t                                    o_padp,
@@ -60,6 +63,7 @@ module cfl_map_wbt
   logic       [   ENTRIES-1:0][SLOT_W-1:0] slot_r;
   logic       [   ENTRIES-1:0][MSHR_W-1:0] mshr_r;
   logic       [   ENTRIES-1:0]             copy_r;
+  logic       [   ENTRIES-1:0]             forced_r;
   logic       [   ENTRIES-1:0]             placed_r;
   logic       [   ENTRIES-1:0]             padded_r;
   ppa_t       [   ENTRIES-1:0]             ppa_r;
@@ -164,22 +168,38 @@ module cfl_map_wbt
     end
   end
 
+  // Free an entry after its directory update, or once its last slot read
+  // has completed
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      o_freed[entry] = ((state_r[entry] == WBT_HELD) && !i_read_hold[entry]) ||
+          (i_release_valid && (i_release_index == WBT_W'(entry)) && !i_read_hold[entry]);
+    end
+  end
+
+  assign o_placed = placed_r;
+
   // Table entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= {ENTRIES{WBT_FREE}};
       copy_r   <= '0;
+      forced_r <= '0;
       placed_r <= '0;
       padded_r <= '0;
     end else begin
       if (i_alloc_valid) begin
         state_r[free_index]  <= WBT_STREAM;
         copy_r[free_index]   <= i_alloc_copy;
+        forced_r[free_index] <= i_alloc_copy;
         placed_r[free_index] <= 1'b0;
         padded_r[free_index] <= 1'b0;
       end
       if (pad_load) begin
         padded_r[pad_index] <= 1'b1;
+      end
+      if (i_force_drop) begin
+        forced_r[o_hit_index] <= 1'b1;
       end
       if (stream_end) begin
         state_r[entry_r] <= WBT_OUT;
@@ -194,7 +214,12 @@ module cfl_map_wbt
         state_r[done_index] <= WBT_DONE;
       end
       if (i_release_valid) begin
-        state_r[i_release_index] <= WBT_FREE;
+        state_r[i_release_index] <= i_read_hold[i_release_index] ? WBT_HELD : WBT_FREE;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if ((state_r[entry] == WBT_HELD) && !i_read_hold[entry]) begin
+          state_r[entry] <= WBT_FREE;
+        end
       end
     end
   end
@@ -210,15 +235,16 @@ module cfl_map_wbt
     end
   end
 
-  // Ask once for each placed writeback that a miss waits on to be padded.
-  // A miss held for a free entry waits on all of them. The victim of GC
-  // waits on forced copies, which are padded once no force is pending so
-  // that a run of forces shares die groups.
+  // Ask once for each placed writeback to be padded while a miss waits for
+  // a free entry. Misses to a segment under writeback read its slot and ask
+  // for nothing. The victim of GC waits on forced copies and on writebacks
+  // that a force found in flight, which are padded once no force is pending
+  // so that a run of forces shares die groups.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      pad_need[entry] = placed_r[entry] && !padded_r[entry] && (state_r[entry] != WBT_DONE) &&
-          (state_r[entry] != WBT_FREE) &&
-          (i_waited[entry] || i_full_wait || (copy_r[entry] && i_force_pad));
+      pad_need[entry] = placed_r[entry] && !padded_r[entry] &&
+          ((state_r[entry] == WBT_STREAM) || (state_r[entry] == WBT_OUT)) &&
+          (i_full_wait || (forced_r[entry] && i_force_pad));
     end
   end
 
@@ -400,6 +426,19 @@ module cfl_map_wbt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     copy_count <= (WBT_W + 1)'(FORCED_COPIES))
   else $error("cfl_map_wbt: %0d forced copies in flight", copy_count);
+
+  // A slot read holds a live entry until it completes
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hold
+    a_hold_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_hold[entry] |-> state_r[entry] != WBT_FREE)
+    else $error("cfl_map_wbt: slot read of free entry %0d", entry);
+  end
+
+  // A dropped force names the entry of its own segment
+  a_force_drop_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force_drop |-> o_hit)
+  else $error("cfl_map_wbt: force dropped without a writeback of its segment");
 
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -272,8 +272,10 @@ package cfl_pkg;
     logic             fail;
   } wbk_done_t;
 
-  // Map page read
+  // Map page read, from flash or from a writeback's metadata slot
   typedef struct packed {
+    logic                   slot_read;
+    logic [META_SLOT_W-1:0] src_mslot;
     ppa_t                   ppa;
     logic [META_SLOT_W-1:0] mslot;
   } mrd_req_t;

@@ -29,29 +29,42 @@ class Sequencer:
         segment = self.segment(lba)
         modifies = op in (MREQ_WRITE, MREQ_UNMAP)
         order = list(self.lru.order)
-        hit, victim, victim_dirty = self.lru.access(segment, modifies)
+        in_flight = set(bench.wb_by_segment)
+        hit, victim, victim_dirty = self.lru.access(segment, modifies, in_flight)
         has_page = bench.model.directory_entry(segment) is not None
         writebacks_before = len(bench.writeback_log)
         reads_before = len(bench.map_read_log)
+        slot_reads_before = len(bench.slot_read_log)
 
         if op == MREQ_WRITE:
             unit = await bench.write_wait(lba, note)
         else:
             unit = await bench.unit(op, lba, note=note)
-        await bench.quiesce(quiet=8, check=False)
+        if bench.hold_done or bench.hold_segments:
+            # A held writeback keeps the bench busy, and a request's victim has started
+            # streaming and its map read has been issued by the time it is answered
+            await bench.cycles(20)
+        else:
+            await bench.quiesce(quiet=8, check=False)
 
         writebacks = [item[1] for item in bench.writeback_log[writebacks_before:]]
         reads = [item[1] for item in bench.map_read_log[reads_before:]]
+        slot_reads = [item[1] for item in bench.slot_read_log[slot_reads_before:]]
         expected_writebacks = [victim] if victim_dirty else []
-        expected_reads = [segment] if not hit and has_page else []
+        expected_reads = [segment] if not hit and has_page and segment not in in_flight else []
+        expected_slot_reads = [segment] if not hit and segment in in_flight else []
         where = (f"{MREQ_NAMES[op]} of LBA {lba} (segment {segment}) with recency order "
-                 f"{order}, least recent first, and dirty segments {sorted(self.lru.dirty)}")
+                 f"{order}, least recent first, dirty segments {sorted(self.lru.dirty)} and "
+                 f"writebacks in flight {sorted(in_flight)}")
         if writebacks != expected_writebacks:
             bench.fail(f"{where}: writebacks of segments {writebacks}, expected "
                        f"{expected_writebacks} (Map cache, replacement)")
         if reads != expected_reads:
             bench.fail(f"{where}: map reads of segments {reads}, expected {expected_reads} "
                        f"(Map cache)")
+        if slot_reads != expected_slot_reads:
+            bench.fail(f"{where}: slot reads of segments {slot_reads}, expected "
+                       f"{expected_slot_reads} (Map cache, slot reads)")
         if expect is not None and unit.entry != expect:
             bench.fail(f"{where}: answered {show_entry(unit.entry)}, expected "
                        f"{show_entry(expect)}")

@@ -25,6 +25,11 @@ GC_IDS = 256
 SUMMARY_SLOTS = (20, 21)
 
 
+# Cycles within which the map frees a writeback entry after its program or its last
+# slot read, bounded by the directory port's turns
+ENTRY_SETTLE = 64
+
+
 class UnitRequest:
     """One unit request on the cmd port and what came back for it."""
 
@@ -111,10 +116,11 @@ class Writeback:
 
 
 class MapRead:
-    def __init__(self, ppa, mslot, segment, cycle):
+    def __init__(self, ppa, mslot, segment, cycle, source=None):
         self.ppa = ppa
         self.mslot = mslot
         self.segment = segment
+        self.source = source
         self.taken = cycle
         self.fail = False
         self.fail_beats = 0
@@ -322,9 +328,12 @@ class MapBench:
         self.pads = []
         self.placed_writebacks = {}
 
-        # cfl_fsch map reads
+        # cfl_fsch map reads, and slot reads answered from the metadata buffer
         self.map_reads = {}
         self.map_read_log = []
+        self.slot_read_log = []
+        self.meta_buffer = {}
+        self.entry_settle = {}
         self.fail_segments = {}
         self.short_segments = {}
         self.interleave_strays = None
@@ -882,6 +891,11 @@ class MapBench:
         if mslot in self.writebacks:
             self.fail(f"writeback of segment {segment} reuses metadata slot {mslot} before the "
                       f"writeback of segment {self.writebacks[mslot].segment} is done")
+        for read in self.map_reads.values():
+            if read.source is not None and read.source.mslot == mslot:
+                self.fail(f"writeback of segment {segment} reuses metadata slot {mslot} while a "
+                          f"slot read of it for segment {read.segment} is outstanding (Map "
+                          f"cache, slot reads)")
         if not 0 <= segment < self.segments:
             self.fail(f"writeback of segment {segment}, past the last segment")
         if segment in self.wb_by_segment:
@@ -908,6 +922,7 @@ class MapBench:
             writeback.snaps.append(op)
         self.writebacks[mslot] = writeback
         self.wb_by_segment[segment] = writeback
+        self.meta_buffer[mslot] = writeback
         self.writeback_log.append((cycle, segment))
         self.events["writeback"] += 1
         self.log.debug("cycle %d: writeback of segment %d starts", cycle, segment)
@@ -974,6 +989,7 @@ class MapBench:
             writeback.done = cycle
             del self.writebacks[writeback.mslot]
             del self.wb_by_segment[writeback.segment]
+            self.entry_settle[writeback.segment] = cycle + ENTRY_SETTLE
             content = []
             for beat in writeback.beats:
                 content.extend(beat_entries(beat))
@@ -1010,6 +1026,11 @@ class MapBench:
             self.fail("map read issued before flash live (Map pipeline)")
         if mslot in self.map_reads:
             self.fail(f"map read into metadata slot {mslot} while its last read is outstanding")
+        if fields["slot_read"]:
+            self._slot_read(fields, cycle)
+            return
+        if fields["src_mslot"]:
+            self.fail(f"map read of PPA {ppa:#x} names source slot {fields['src_mslot']}")
         segment = self.model.segment_of_page(ppa)
         if segment is None:
             self.fail(f"map read of PPA {ppa:#x}, which is no segment's directory entry")
@@ -1036,6 +1057,38 @@ class MapBench:
         else:
             self._plan_read(read)
 
+    def _slot_read(self, fields, cycle):
+        """A fill from the metadata slot of the segment's writeback in flight."""
+        mslot = fields["mslot"]
+        source_slot = fields["src_mslot"]
+        if fields["ppa"]:
+            self.fail(f"slot read names PPA {fields['ppa']:#x}, expected zero (Encodings, "
+                      f"descriptors)")
+        source = self.meta_buffer.get(source_slot)
+        if not MSLOT_WBT_BASE <= source_slot < MSLOT_WBT_BASE + WBT_ENTRIES or source is None:
+            self.fail(f"slot read from metadata slot {source_slot}, which holds no map page")
+        segment = source.segment
+        if source.placed is None:
+            self.fail(f"slot read of the writeback of segment {segment} before its page was "
+                      f"placed (Map cache, slot reads)")
+        if source.done is not None and source.done >= 0 and \
+                self.wb_by_segment.get(segment) is not None:
+            self.fail(f"slot read of an old writeback of segment {segment}")
+        for read in self.map_reads.values():
+            if read.segment == segment:
+                self.fail(f"second fill of segment {segment} while one is outstanding "
+                          f"(Map pipeline, MSHR merge)")
+        read = MapRead(0, mslot, segment, cycle, source=source)
+        self.map_reads[mslot] = read
+        self.slot_read_log.append((cycle, segment, mslot, source_slot))
+        self.log.debug("cycle %d: slot read of segment %d from slot %d into slot %d", cycle,
+                       segment, source_slot, mslot)
+        self.events["slot_read_taken"] += 1
+        if self.hold_reads:
+            read.held = True
+        else:
+            self._plan_read(read)
+
     def _plan_read(self, read):
         low, high = self.read_delay
         read.start_at = self.cycle + self.rng.randint(low, high)
@@ -1054,6 +1107,13 @@ class MapBench:
     def _send_page(self, read):
         if read.fail:
             beats = [self.rng.getrandbits(128) for _ in range(read.fail_beats)]
+        elif read.source is not None:
+            # The buffer answers with whatever the slot holds now
+            holder = self.meta_buffer[read.source.mslot]
+            if holder is not read.source:
+                self.fail(f"slot read of segment {read.segment} finds metadata slot "
+                          f"{read.source.mslot} rewritten by segment {holder.segment}")
+            beats = list(read.source.beats)
         else:
             page = self.model.flash_pages[read.ppa]
             beats = page_beats(page)
@@ -1091,6 +1151,9 @@ class MapBench:
             read.done = cycle
             self.log.debug("cycle %d: map read into slot %d done", cycle, read.mslot)
             del self.map_reads[read.mslot]
+            if read.source is not None:
+                self.entry_settle[read.segment] = max(self.entry_settle.get(read.segment, 0),
+                                                      cycle + ENTRY_SETTLE)
             if read.fail or read.short is not None:
                 base = read.segment * self.seg_entries
                 for index in range(self.seg_entries):
@@ -1138,6 +1201,17 @@ class MapBench:
 
     # cfl_gc: forced writebacks
 
+    def _entry_may_live(self, segment, cycle):
+        """True while the map may still hold a finished writeback's table entry.
+
+        The entry lives on for the directory update after the program, and for as
+        long as a slot read of its page is outstanding, and a force is dropped then.
+        """
+        if any(read.source is not None and read.segment == segment
+               for read in self.map_reads.values()):
+            return True
+        return cycle < self.entry_settle.get(segment, 0)
+
     def force_writeback(self, segment):
         """Forces taken before the segment's next writeback starts are met by that one."""
         record = {"segment": segment, "taken": None}
@@ -1146,7 +1220,7 @@ class MapBench:
             record["taken"] = cycle
             self.events["forced"] += 1
             self.forces_seen.add(segment)
-            if segment not in self.wb_by_segment:
+            if segment not in self.wb_by_segment and not self._entry_may_live(segment, cycle):
                 self.forces_pending.add(segment)
             self.log.debug("cycle %d: forced writeback of segment %d taken", cycle, segment)
 

@@ -352,15 +352,21 @@ class LruModel:
         self.order = []
         self.dirty = set()
 
-    def access(self, segment, modifies):
-        """Apply one access and return (hit, victim segment or None, victim was dirty)."""
+    def access(self, segment, modifies, in_flight=()):
+        """Apply one access and return (hit, victim segment or None, victim was dirty).
+
+        A dirty segment whose earlier writeback is still in flight (in_flight) is
+        passed over as a victim.
+        """
         hit = segment in self.order
         victim = None
         victim_dirty = False
         if hit:
             self.order.remove(segment)
         elif len(self.order) >= self.slots:
-            victim = self.order.pop(0)
+            victim = next(other for other in self.order
+                          if not (other in self.dirty and other in in_flight))
+            self.order.remove(victim)
             victim_dirty = victim in self.dirty
             self.dirty.discard(victim)
         self.order.append(segment)

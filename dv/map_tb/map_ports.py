@@ -26,17 +26,18 @@ MRSP = Layout("mrsp_t", [("uid", UID_W), ("entry", 32), ("joined", 1), ("epoch",
 CAS_REQ = Layout("cas_req_t", [("lba", LBA_W), ("expect_entry", 32), ("new_entry", 32),
                                ("id", WBI_W)])
 CAS_RSP = Layout("cas_rsp_t", [("id", WBI_W), ("ok", 1)])
-VDELTA = Layout("vdelta_t", [("dec_valid", 1), ("dec_sb", SB_W), ("inc_valid", 1),
+VDELTA = Layout("vdelta_t", [("map_page", 1), ("dec_valid", 1), ("dec_sb", SB_W), ("inc_valid", 1),
                              ("inc_sb", SB_W), ("amount", AMOUNT_W)])
-WBK_BEAT = Layout("wbk_beat_t", [("data", 128), ("last", 1), ("segment", SEG_W),
+WBK_BEAT = Layout("wbk_beat_t", [("data", 128), ("last", 1), ("forced", 1), ("segment", SEG_W),
                                  ("mslot", META_SLOT_W)])
 WBK_PLACE = Layout("wbk_place_t", [("segment", SEG_W), ("ppa", 28)])
 WBK_DONE = Layout("wbk_done_t", [("segment", SEG_W), ("ppa", 28), ("fail", 1)])
-MRD_REQ = Layout("mrd_req_t", [("ppa", 28), ("mslot", META_SLOT_W)])
+MRD_REQ = Layout("mrd_req_t", [("slot_read", 1), ("src_mslot", META_SLOT_W), ("ppa", 28),
+                                ("mslot", META_SLOT_W)])
 MRD_DONE = Layout("mrd_done_t", [("mslot", META_SLOT_W), ("fail", 1)])
 
-for _layout, _width in ((MREQ, 43), (MRSP, 40), (CAS_REQ, 99), (CAS_RSP, 9), (VDELTA, 25),
-                        (WBK_BEAT, 149), (WBK_PLACE, 43), (WBK_DONE, 44), (MRD_REQ, 33),
+for _layout, _width in ((MREQ, 43), (MRSP, 40), (CAS_REQ, 99), (CAS_RSP, 9), (VDELTA, 26),
+                        (WBK_BEAT, 150), (WBK_PLACE, 43), (WBK_DONE, 44), (MRD_REQ, 39),
                         (MRD_DONE, 6)):
     assert _layout.width == _width, _layout.name
 

@@ -189,9 +189,17 @@ async def evict_round_trip(dut):
                 await bench.wait_for(lambda: len(bench.xrd.queue) < 4, "export reads taken")
             bench.export_read(segment_lba(bench, segment, offset))
     await bench.quiesce()
-    if not bench.pads:
-        bench.fail("no miss waited on a writeback, so no pad was asked for")
+    if not bench.slot_read_log:
+        bench.fail("no miss found its segment's writeback in flight, so no slot read was made")
     bench.log.info(bench.summary())
+
+
+def filled_after_writeback(bench, segment, writeback, since):
+    """True if a request answered now came after the writeback's program or its slot read."""
+    if writeback.done not in (None, -1) and bench.cycle > writeback.done:
+        return True
+    return any(item[1] == segment and item[3] == writeback.mslot and item[0] < bench.cycle
+               for item in bench.slot_read_log[since:])
 
 
 async def hold_writeback_of(bench, sequence, segment, place):
@@ -217,48 +225,52 @@ async def hold_writeback_of(bench, sequence, segment, place):
     return bench.wb_by_segment[segment]
 
 
-async def miss_waits_for_writeback(bench, sequence, segment, place_first):
+async def miss_reads_writeback_slot(bench, sequence, segment, place_first):
+    """A miss to a segment whose program is held back fills from the writeback's slot."""
     writeback = await hold_writeback_of(bench, sequence, segment, place_first)
-    old_page = bench.model.directory_entry(segment)
     if place_first:
         await bench.wait_for(lambda: writeback.placed is not None, "writeback placed")
 
-    # Requests to the segment wait, and only the placed PPA may be padded
     pads_before = len(bench.pads)
     reads_before = len(bench.map_read_log)
+    slot_reads_before = len(bench.slot_read_log)
     lookup = bench.lookup_nowait(segment_lba(bench, segment, 11), "miss behind writeback")
     write = bench.write(segment_lba(bench, segment, 12), "miss behind writeback")
     check = bench.gc_check(segment_lba(bench, segment, 11), 0)
-    await bench.cycles(400)
-    if lookup.done.is_set() or write.done.is_set() or check["done"].is_set():
-        bench.fail(f"a request to segment {segment} was answered while its writeback was in "
-                   f"flight (Map cache)")
-    if len(bench.map_read_log) != reads_before:
-        bench.fail(f"map read {bench.map_read_log[-1]} issued while the writeback of segment "
-                   f"{segment} was in flight, old page {old_page} (Map cache)")
+
+    # Before placement the page may not have reached its slot, so nothing is read
     if not place_first:
-        if len(bench.pads) != pads_before:
-            bench.fail("pad by PPA before the writeback was placed")
+        await bench.cycles(400)
+        if lookup.done.is_set() or write.done.is_set() or check["done"].is_set():
+            bench.fail(f"a request to segment {segment} was answered before its writeback was "
+                       f"placed (Map cache, slot reads)")
+        if len(bench.slot_read_log) != slot_reads_before:
+            bench.fail("slot read issued before the writeback was placed")
         bench.place_writeback(writeback)
         await bench.wait_for(lambda: writeback.placed is not None, "writeback placed")
-    await bench.wait_for(lambda: any(ppa == writeback.ppa for _, ppa in bench.pads[pads_before:]),
-                         f"pad by PPA {writeback.ppa:#x} for the waiting miss (Map cache)",
-                         limit=2000)
-    bench.log.info("cycle %d: pad asked for the writeback of segment %d at %#x", bench.cycle,
-                   segment, writeback.ppa)
 
-    # Finish the program, then the new page must be read
-    bench.finish_writeback(writeback)
-    await bench.wait_for(lambda: len(bench.map_read_log) > reads_before,
-                         "map read of the new page")
-    _, read_segment, _ = bench.map_read_log[reads_before]
-    if read_segment != segment:
-        bench.fail(f"map read of segment {read_segment}, expected {segment}")
+    # One slot read of the writeback's own slot answers every request
+    await bench.wait_for(lambda: len(bench.slot_read_log) > slot_reads_before,
+                         f"slot read of segment {segment}", limit=2000)
+    _, read_segment, _, source = bench.slot_read_log[slot_reads_before]
+    if read_segment != segment or source != writeback.mslot:
+        bench.fail(f"slot read of segment {read_segment} from slot {source}, expected segment "
+                   f"{segment} from slot {writeback.mslot}")
     for unit in (lookup, write):
         await bench.wait_for(unit.done.is_set, f"answer to {unit}")
     await bench.done(check)
-    bench.log.info("cycle %d: lookup behind the writeback answered %s", bench.cycle,
+    bench.log.info("cycle %d: lookup behind the held program answered %s", bench.cycle,
                    show_entry(lookup.entry))
+    if writeback.done is not None:
+        bench.fail("the held program finished before the answers")
+    if len(bench.map_read_log) != reads_before or len(bench.slot_read_log) != \
+            slot_reads_before + 1:
+        bench.fail(f"fills of segment {segment}: map reads {bench.map_read_log[reads_before:]}, "
+                   f"slot reads {bench.slot_read_log[slot_reads_before:]}, expected one slot read")
+    if any(ppa == writeback.ppa for _, ppa in bench.pads[pads_before:]):
+        bench.fail(f"pad by PPA {writeback.ppa:#x} for a miss that reads the writeback's slot "
+                   f"(Map cache, slot reads)")
+
     bench.release_writebacks()
     await bench.quiesce()
     sequence.lru.access(segment, True)
@@ -266,20 +278,63 @@ async def miss_waits_for_writeback(bench, sequence, segment, place_first):
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def miss_during_writeback(dut):
+    """A miss to a segment whose writeback is in flight, with the program held back."""
     bench = bench_for(dut, "miss_during_writeback", MAX_CYCLES)
     await bench.start()
     sequence = Sequencer(bench)
 
     # A segment written back for the first time, missed after its placement
-    await miss_waits_for_writeback(bench, sequence, 3, place_first=True)
+    await miss_reads_writeback_slot(bench, sequence, 3, place_first=True)
 
     # The same segment again, now with an old page, missed before placement
-    await miss_waits_for_writeback(bench, sequence, 3, place_first=False)
+    await miss_reads_writeback_slot(bench, sequence, 3, place_first=False)
 
     # Another segment, first writeback, missed before placement
-    await miss_waits_for_writeback(bench, sequence, 20, place_first=False)
+    await miss_reads_writeback_slot(bench, sequence, 20, place_first=False)
     bench.log.info(bench.summary())
 
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def second_miss_during_slot_read(dut):
+    """Requests to a segment whose slot read is outstanding join its MSHR."""
+    bench = bench_for(dut, "second_miss_during_slot_read", MAX_CYCLES)
+    await bench.start()
+    sequence = Sequencer(bench)
+    segment = 9
+    writeback = await hold_writeback_of(bench, sequence, segment, True)
+    await bench.wait_for(lambda: writeback.placed is not None, "writeback placed")
+
+    # The first miss makes a slot read, held on the flash side
+    bench.hold_reads = True
+    reads_before = len(bench.map_read_log)
+    slot_reads_before = len(bench.slot_read_log)
+    first = bench.lookup_nowait(segment_lba(bench, segment, 11), "first miss")
+    await bench.wait_for(lambda: len(bench.slot_read_log) > slot_reads_before,
+                         "slot read taken", limit=3000)
+
+    # More requests to the segment wait in the same MSHR, and the program completes
+    write = bench.write(segment_lba(bench, segment, 12), "second miss")
+    again = bench.lookup_nowait(segment_lba(bench, segment, 11), "third miss")
+    check = bench.gc_check(segment_lba(bench, segment, 11), 0)
+    await bench.cycles(200)
+    bench.finish_writeback(writeback)
+    await bench.wait_for(lambda: writeback.done is not None and writeback.done >= 0,
+                         "program done")
+    await bench.cycles(100)
+    if any(unit.done.is_set() for unit in (first, write, again)) or check["done"].is_set():
+        bench.fail("a request was answered while the slot read was held")
+    bench.release_reads()
+    for unit in (first, write, again):
+        await bench.wait_for(unit.done.is_set, f"answer to {unit}")
+    await bench.done(check)
+    if len(bench.slot_read_log) != slot_reads_before + 1 or \
+            len(bench.map_read_log) != reads_before:
+        bench.fail(f"fills of segment {segment}: slot reads "
+                   f"{bench.slot_read_log[slot_reads_before:]}, map reads "
+                   f"{bench.map_read_log[reads_before:]}, expected one slot read")
+    bench.release_writebacks()
+    await bench.quiesce()
+    bench.log.info(bench.summary())
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
@@ -395,22 +450,23 @@ async def writeback_placed_again(dut):
     await bench.wait_for(lambda: writeback.placed is not None, "writeback placed")
     first_ppa = writeback.ppa
 
-    # A miss waits and pads, then the page is placed again as after a failed program
+    # A miss fills from the slot, and then the page is placed again as after a failed
+    # program, with no pad asked for either placement
     lookup = bench.lookup_nowait(segment_lba(bench, segment, 11), "behind a moved writeback")
-    await bench.wait_for(lambda: any(ppa == first_ppa for _, ppa in bench.pads),
-                         "pad by PPA for the first placement", limit=2000)
-    pads_before = len(bench.pads)
+    await bench.wait_for(lookup.done.is_set, "answer from the writeback's slot", limit=4000)
     bench.place_writeback(writeback)
     await bench.wait_for(lambda: len(writeback.placements) == 2, "writeback placed again")
-    await bench.wait_for(lambda: any(ppa == writeback.ppa for _, ppa in bench.pads[pads_before:]),
-                         "pad by PPA for the new placement (Placement)", limit=2000)
     await bench.cycles(100)
-    if lookup.done.is_set() or bench.map_reads:
-        bench.fail("the miss went on before the program of the new placement was done")
+    if any(ppa in (first_ppa, writeback.ppa) for _, ppa in bench.pads):
+        bench.fail("pad asked for by a miss that reads the writeback's slot")
+    if bench.map_reads:
+        bench.fail("map read issued before the program of the new placement was done")
 
     # The latest placement becomes the segment's page
     bench.finish_writeback(writeback)
-    await bench.wait_for(lookup.done.is_set, "answer after the page was written")
+    await bench.wait_for(lambda: writeback.done is not None and writeback.done >= 0,
+                         "program of the new placement done")
+    await bench.cycles(50)
     for ppa, live in ((first_ppa, 0), (writeback.ppa, 1)):
         record = bench.gc_map_check(segment, ppa)
         await bench.done(record, "map check")
@@ -461,6 +517,7 @@ async def requests_during_eviction(dut):
                              and len(bench.wb_by_segment[segment].beats) >= 40,
                              f"writeback of segment {segment} under way", limit=4000)
         writeback = bench.wb_by_segment[segment]
+        slot_reads_before = len(bench.slot_read_log)
         if kind == "lookup":
             request = bench.lookup_nowait(lba, "during eviction")
         elif kind == "write":
@@ -475,7 +532,7 @@ async def requests_during_eviction(dut):
             request = bench.export_read(lba)
         await bench.done(request, f"answer to the {kind} during eviction")
         answered = bench.cycle
-        if writeback.done in (None, -1) or answered <= writeback.done:
+        if not filled_after_writeback(bench, segment, writeback, slot_reads_before):
             bench.fail(f"{kind} of LBA {lba} answered at cycle {answered}, while segment "
                        f"{segment} was being written back (done at {writeback.done}) for a "
                        f"miss on {'a written-back' if paged else 'a never-written'} segment, "
@@ -524,6 +581,7 @@ async def requests_to_queued_victim(dut):
             bench.fail("testbench expected the second victim to wait for the stream")
 
         # A request to the second victim while its stream waits behind the first
+        slot_reads_before = len(bench.slot_read_log)
         if kind == "lookup":
             request = bench.lookup_nowait(lba, "victim waiting to stream")
         elif kind == "write":
@@ -541,7 +599,7 @@ async def requests_to_queued_victim(dut):
                              limit=8000)
         writeback = bench.wb_by_segment[second]
         await bench.done(request, f"answer to the {kind}")
-        if writeback.done in (None, -1) or bench.cycle <= writeback.done:
+        if not filled_after_writeback(bench, second, writeback, slot_reads_before):
             bench.fail(f"{kind} of LBA {lba} answered at cycle {bench.cycle} while segment "
                        f"{second}, chosen as a victim, waited to be written back (done at "
                        f"{writeback.done}) (Map pipeline, stage A)")
@@ -647,11 +705,12 @@ async def queued_victim_case(bench, sequence, miss_port, base):
                          and len(bench.wb_by_segment[third].beats) >= 8,
                          f"writeback of segment {third} under way", limit=30_000)
     writeback = bench.wb_by_segment[third]
+    slot_reads_before = len(bench.slot_read_log)
     later = bench.gc_check(lba, 0, "to a streaming victim")
     again = bench.lookup_nowait(segment_lba(bench, third, 10), "to a streaming victim")
     await bench.wait_for(lambda: later["done"].is_set() and again.done.is_set(),
                          "answers to the requests to the streaming victim", limit=30_000)
-    if writeback.done in (None, -1) or bench.cycle <= writeback.done:
+    if not filled_after_writeback(bench, third, writeback, slot_reads_before):
         bench.fail(f"a request to segment {third} was answered while its writeback streamed, "
                    f"after a miss from the {miss_port} port (Map pipeline, stage A)")
     bench.wbk.rate = 1.0

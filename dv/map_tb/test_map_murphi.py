@@ -182,18 +182,122 @@ async def gc_wait_on_writeback_pads(dut):
     writeback = await hold_writeback_of(bench, sequence, 2, True)
     await bench.wait_for(lambda: writeback.placed is not None, "writeback placed")
 
-    # Only GC requests wait on the writeback, and the map pads it for them
+    # GC requests to the segment fill from the writeback's slot and wait on nothing
     lba = segment_lba(bench, 2, 11)
     pads_before = len(bench.pads)
     check = bench.gc_check(lba, 0)
     cas = bench.gc_cas(lba, UNMAPPED, mapped(bench.next_gc_ppa()))
-    await bench.wait_for(lambda: any(ppa == writeback.ppa for _, ppa in bench.pads[pads_before:]),
-                         "pad by PPA for a GC request waiting on the writeback (Map cache)",
-                         limit=2000)
-    bench.finish_writeback(writeback)
     await bench.done(check)
     await bench.done(cas)
+    if writeback.done is not None:
+        bench.fail("the held program finished before the GC requests were answered")
+    if any(ppa == writeback.ppa for _, ppa in bench.pads[pads_before:]):
+        bench.fail("pad by PPA for GC requests that read the writeback's slot")
+
+    # A force finds the writeback in flight and waits on it, so the map pads it
+    bench.force_writeback(2)
+    await bench.wait_for(lambda: any(ppa == writeback.ppa for _, ppa in bench.pads[pads_before:]),
+                         "pad by PPA for a force that waits on the writeback (Map cache)",
+                         limit=2000)
+    bench.finish_writeback(writeback)
     bench.release_writebacks()
     await bench.quiesce()
     bench.log.info(bench.summary())
 
+
+async def dirty_in_order(bench, sequence, segments):
+    """Write one entry in each segment, so that the first is least recent."""
+    for segment in segments:
+        await sequence.write(segment_lba(bench, segment, 3))
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def slot_held_for_slot_read(dut):
+    """Messages model: a writeback's slot freed at its program under an outstanding slot read."""
+    bench = bench_for(dut, "slot_held_for_slot_read", MAX_CYCLES)
+    await bench.start()
+    sequence = Sequencer(bench)
+    await dirty_in_order(bench, sequence, range(16))
+
+    # Segment 0 is evicted first, so its writeback takes the lowest table entry
+    bench.hold_done = True
+    await sequence.lookup(segment_lba(bench, 16, 1))
+    first = bench.wb_by_segment[0]
+    await bench.wait_for(lambda: first.placed is not None, "writeback of segment 0 placed")
+
+    # A miss to segment 0 reads the slot, and its answer is held back
+    bench.hold_reads = True
+    reads_before = len(bench.slot_read_log)
+    lba = segment_lba(bench, 0, 3)
+    lookup = bench.lookup_nowait(lba, "fills by slot read")
+    await bench.wait_for(lambda: len(bench.slot_read_log) > reads_before, "slot read taken",
+                         limit=3000)
+
+    # The program completes while the slot read is outstanding
+    bench.finish_writeback(first)
+    await bench.wait_for(lambda: first.done is not None and first.done >= 0,
+                         "program of segment 0 done")
+    bench.release_writebacks()
+
+    # Later writebacks take the lowest free entry, which must not be the held one
+    writebacks_before = len(bench.writeback_log)
+    misses = [bench.lookup_nowait(segment_lba(bench, segment, 1), "evicts a dirty segment")
+              for segment in range(17, 23)]
+    for unit in misses:
+        await bench.wait_for(unit.done.is_set, f"answer to {unit}")
+    await bench.wait_for(lambda: len(bench.writeback_log) >= writebacks_before + 6
+                         and not bench.writebacks, "writebacks of the evicted segments done",
+                         limit=20_000)
+    if lookup.done.is_set():
+        bench.fail("the lookup was answered while its slot read was held")
+    bench.log.info("cycle %d: %d writebacks done under the held slot read", bench.cycle,
+                   len(bench.writeback_log) - writebacks_before)
+
+    # The slot read now finds the page it asked for
+    bench.release_reads()
+    await bench.wait_for(lookup.done.is_set, "answer to the lookup")
+    if lookup.entry != bench.model.value(lba):
+        bench.fail(f"lookup of LBA {lba} read {show_entry(lookup.entry)}")
+    await bench.quiesce()
+    bench.log.info(bench.summary())
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def refilled_segment_kept_dirty(dut):
+    """Messages model: a segment refilled by slot read and dirtied is evicted a second time."""
+    bench = bench_for(dut, "refilled_segment_kept_dirty", MAX_CYCLES)
+    await bench.start()
+    sequence = Sequencer(bench)
+    await dirty_in_order(bench, sequence, range(16))
+
+    # Evict segment 0 with its program held, then refill it by slot read and dirty it
+    bench.hold_segments = {0}
+    await sequence.lookup(segment_lba(bench, 16, 1))
+    first = bench.wb_by_segment[0]
+    await bench.wait_for(lambda: first.placed is not None, "writeback of segment 0 placed")
+    await sequence.write(segment_lba(bench, 0, 4), "refills segment 0")
+
+    # Segment 0 becomes least recent, and misses pass over it while its program is held
+    for segment in list(sequence.lru.order):
+        if segment != 0:
+            await sequence.lookup(segment_lba(bench, segment, 3))
+    if sequence.lru.order[0] != 0 or 0 not in sequence.lru.dirty:
+        bench.fail("testbench lost the recency order")
+    for segment in (17, 18):
+        await sequence.lookup(segment_lba(bench, segment, 1))
+    if first.done is not None:
+        bench.fail("the held program of segment 0 finished")
+    if [item[1] for item in bench.writeback_log].count(0) != 1:
+        bench.fail("segment 0 written back again while its first writeback was in flight")
+
+    # Once the program is done, segment 0 is the victim again
+    bench.hold_segments = set()
+    bench.release_writebacks()
+    await bench.wait_for(lambda: first.done is not None and first.done >= 0,
+                         "program of segment 0 done")
+    await bench.quiesce()
+    await sequence.lookup(segment_lba(bench, 19, 1))
+    if bench.writeback_log[-1][1] != 0:
+        bench.fail(f"segment {bench.writeback_log[-1][1]} written back, expected segment 0")
+    await bench.quiesce()
+    bench.log.info(bench.summary())
