@@ -468,8 +468,7 @@ module cfl_map
   );
 
   cfl_map_dir #(
-      .SEGMENTS      (SEGMENTS),
-      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+      .SEGMENTS(SEGMENTS)
   ) u_dir (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

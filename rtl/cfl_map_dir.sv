@@ -3,8 +3,7 @@ module cfl_map_dir
   import cfl_pkg::*;
   import cfl_map_pkg::*;
 #(
-    parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
+    parameter int SEGMENTS = 32768
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -185,7 +184,7 @@ module cfl_map_dir
   assign o_gmchk_rsp_valid = read_kind_r[READ_GMCHK];
   assign o_gmchk_rsp_live = ram_rdata.written && (ram_rdata.ppa == gmchk_ppa_r);
 
-  // Point the directory at the new map page and move the page's count
+  // Point the directory at the new map page and move one map page count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_state_r <= UPDATE_IDLE;
@@ -201,12 +200,12 @@ module cfl_map_dir
         end
         UPDATE_WRITE: begin
           update_state_r    <= UPDATE_DELTA;
-          delta_r.map_page  <= 1'b0;
+          delta_r.map_page  <= 1'b1;
           delta_r.dec_valid <= ram_rdata.written;
           delta_r.dec_sb    <= ram_rdata.ppa.sb;
           delta_r.inc_valid <= 1'b1;
           delta_r.inc_sb    <= new_entry.ppa.sb;
-          delta_r.amount    <= AMOUNT_W'(MAP_PAGE_UNITS);
+          delta_r.amount    <= AMOUNT_W'(1);
         end
         default: begin
           if (i_dv_accept) begin

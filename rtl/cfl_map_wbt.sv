@@ -309,7 +309,7 @@ module cfl_map_wbt
       buffer_r[buffer_head_r][BEAT_W-1:0];
   assign last_beat = beat_r == BEAT_CNT_W'(BEATS - 1);
   assign o_wbk.last = last_beat;
-  assign o_wbk.forced = 1'b0;
+  assign o_wbk.forced = copy_r[entry_r];
   assign o_wbk.segment = seg_r[entry_r];
   assign o_wbk.mslot = META_SLOT_W'(MSLOT_WBT_BASE) + META_SLOT_W'(entry_r);
 

@@ -113,6 +113,7 @@ class Writeback:
         self.padded = None
         self.placements = []
         self.forced = False
+        self.forced_bit = None
 
 
 class MapRead:
@@ -870,6 +871,14 @@ class MapBench:
             self.fail(f"writeback beat for segment {segment} inside the writeback of segment "
                       f"{writeback.segment} (metadata slot {mslot})")
         index = len(writeback.beats)
+        if index == 0:
+            writeback.forced_bit = fields["forced"]
+            if fields["forced"] and not writeback.forced:
+                self.fail(f"writeback of segment {segment} marked forced, and no force of it "
+                          f"was taken")
+        elif fields["forced"] != writeback.forced_bit:
+            self.fail(f"writeback of segment {segment}: beat {index} has forced="
+                      f"{fields['forced']} after forced={writeback.forced_bit}")
         writeback.beats.append(fields["data"])
         expected_last = index == self.seg_entries // 4 - 1
         if fields["last"] != expected_last:

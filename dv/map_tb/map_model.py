@@ -118,6 +118,7 @@ class MapModel:
         self.flash_pages = {}
         self.leaked = Counter()
         self.reported = Counter()
+        self.reported_pages = Counter()
         self.vdelta_count = 0
         self.epoch = 0
         self.epoch_count = [0, 0]
@@ -291,6 +292,18 @@ class MapModel:
     def vdelta(self, fields):
         self.vdelta_count += 1
         amount = fields["amount"]
+        if fields.get("map_page", 0):
+            # A directory move counts one map page, whatever the page's size in units
+            if amount != 1:
+                raise MapMismatch(f"map page move reported with amount {amount}, not 1")
+            if fields["dec_valid"]:
+                self.reported_pages[fields["dec_sb"]] -= 1
+                if self.reported_pages[fields["dec_sb"]] < 0:
+                    raise MapMismatch(f"map page count of superblock {fields['dec_sb']} went "
+                                      f"below zero by the moves reported so far")
+            if fields["inc_valid"]:
+                self.reported_pages[fields["inc_sb"]] += 1
+            return
         if fields["dec_valid"]:
             self.reported[fields["dec_sb"]] -= amount
             if self.reported[fields["dec_sb"]] < min(0, self.leaked[fields["dec_sb"]]):
@@ -300,6 +313,7 @@ class MapModel:
             self.reported[fields["inc_sb"]] += amount
 
     def expected_counts(self):
+        """Valid counts: the L2P entries pointing into each superblock, plus leaked ones."""
         counts = Counter()
         for lba, state in self.lbas.items():
             if state.ops or len(state.values) != 1:
@@ -310,21 +324,28 @@ class MapModel:
             value = next(iter(state.values))
             if entry_kind(value) == L2P_MAPPED:
                 counts[ppa_sb(entry_value(value))] += 1
-        for ppa in self.directory.values():
-            counts[ppa_sb(ppa)] += self.map_page_units
         counts.update(self.leaked)
         return counts
 
+    def expected_pages(self):
+        """Map page counts: the directory entries pointing into each superblock."""
+        return Counter(ppa_sb(ppa) for ppa in self.directory.values())
+
     def check_counts(self):
         expected = self.expected_counts()
+        pages = self.expected_pages()
         wrong = []
         for sb in sorted(set(expected) | set(self.reported)):
             if expected[sb] != self.reported[sb]:
                 wrong.append(f"superblock {sb}: deltas sum to {self.reported[sb]}, "
                              f"model counts {expected[sb]}")
+        for sb in sorted(set(pages) | set(self.reported_pages)):
+            if pages[sb] != self.reported_pages[sb]:
+                wrong.append(f"superblock {sb}: map page moves sum to "
+                             f"{self.reported_pages[sb]}, directory holds {pages[sb]}")
         if wrong:
-            raise MapMismatch("valid counts disagree: " + "; ".join(wrong[:8]))
-        return sum(expected.values())
+            raise MapMismatch("counts disagree: " + "; ".join(wrong[:8]))
+        return sum(expected.values()) + self.map_page_units * sum(pages.values())
 
     # Read epochs
 

@@ -28,6 +28,10 @@ async def forced_move(bench, segment, why):
     await bench.wait_for(lambda: bench.model.directory_entry(segment) != old,
                          f"forced writeback of segment {segment} done ({why})")
     new = bench.model.directory_entry(segment)
+    moved_by = bench.placed_writebacks[new]["writeback"]
+    if moved_by.forced_bit != 1:
+        bench.fail(f"forced writeback of segment {segment} streamed with forced="
+                   f"{moved_by.forced_bit} (Encodings, writeback beats)")
     await bench.cycles(4)
     await map_check(bench, segment, old, 0, "page before the forced writeback")
     await map_check(bench, segment, new, 1, "page after the forced writeback")

@@ -132,11 +132,24 @@ def test_valid_counts():
                           "amount": 1})
 
 
-def test_directory_counts_map_page_units():
+def test_directory_counts_map_pages():
     map_model = model()
     map_model.writeback_done(2, PPA_B, [UNMAPPED] * 1024, 10)
-    map_model.vdelta({"dec_valid": 0, "dec_sb": 0, "inc_valid": 1, "inc_sb": 41, "amount": 1})
+    map_model.vdelta({"map_page": 1, "dec_valid": 0, "dec_sb": 0, "inc_valid": 1, "inc_sb": 41,
+                      "amount": 1})
     assert map_model.check_counts() == 1
+    with pytest.raises(MapMismatch):
+        map_model.vdelta({"map_page": 1, "dec_valid": 0, "dec_sb": 0, "inc_valid": 1,
+                          "inc_sb": 41, "amount": 4})
+
+
+def test_map_page_move_is_not_a_valid_count():
+    map_model = model()
+    map_model.writeback_done(2, PPA_B, [UNMAPPED] * 1024, 10)
+    map_model.vdelta({"map_page": 0, "dec_valid": 0, "dec_sb": 0, "inc_valid": 1, "inc_sb": 41,
+                      "amount": 1})
+    with pytest.raises(MapMismatch):
+        map_model.check_counts()
 
 
 def test_lru_victims():
