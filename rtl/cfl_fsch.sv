@@ -75,7 +75,9 @@ module cfl_fsch
     output logic o_evt_stale
 );
 
-  localparam int CLASS_W = 3;
+  localparam int CLASS_COUNT = 6;
+  localparam int CLASS_W = $clog2(CLASS_COUNT);
+  localparam int AGING_W = $bits(i_cfg.aging_limit);
   localparam int DIE_OPS = 2 * DIES;
   localparam int DIE_OP_W = $clog2(DIE_OPS);
   localparam int ZERO_OP_W = (ZERO_OPS > 1) ? $clog2(ZERO_OPS) : 1;
@@ -227,6 +229,7 @@ module cfl_fsch
 
   for (genvar die = 0; die < DIES; die++) begin : g_die
     cfl_fsch_dieq #(
+        .AGING_W       (AGING_W),
         .PLANES        (PLANES),
         .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
         .DIE           (die),
@@ -561,10 +564,10 @@ module cfl_fsch
   always_comb begin
     prog_oob_legal = 1'b1;
     for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
-      if ((i_prog.oob[unit].kind == OOB_DATA) && (32'(i_prog.oob[unit].lba) >= USER_LBAS)) begin
+      if ((i_prog.oob[unit].kind == OOB_DATA) && (int'(i_prog.oob[unit].lba) >= USER_LBAS)) begin
         prog_oob_legal = 1'b0;
       end
-      if ((i_prog.oob[unit].kind == OOB_MAP) && (32'(i_prog.oob[unit].lba) >= SEGMENTS)) begin
+      if ((i_prog.oob[unit].kind == OOB_MAP) && (int'(i_prog.oob[unit].lba) >= SEGMENTS)) begin
         prog_oob_legal = 1'b0;
       end
     end
@@ -590,7 +593,7 @@ module cfl_fsch
   a_slot_read_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mrd_valid && i_mrd.slot_read |-> i_mrd.ppa == '0
-      && 32'(i_mrd.src_mslot) >= MSLOT_WBT_BASE && 32'(i_mrd.src_mslot) < MSLOT_WBT_BASE + WBT_ENTRIES);
+      && int'(i_mrd.src_mslot) >= MSLOT_WBT_BASE && int'(i_mrd.src_mslot) < MSLOT_WBT_BASE + WBT_ENTRIES);
   a_mslot_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mrd_done_valid |-> mslot_busy_r[o_mrd_done.mslot]);
@@ -632,31 +635,31 @@ module cfl_fsch
   assert property (p_held(i_erase_valid, o_erase_ready, i_erase));
   a_hrd_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hrd_valid && !i_hrd.zero |-> 32'(i_hrd.ppa.die) < DIES
-      && 32'(i_hrd.ppa.sb) < SUPERBLOCKS && 32'(i_hrd.ppa.page) < PAGES);
+      i_hrd_valid && !i_hrd.zero |-> int'(i_hrd.ppa.die) < DIES
+      && int'(i_hrd.ppa.sb) < SUPERBLOCKS && int'(i_hrd.ppa.page) < PAGES);
   a_mrd_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_valid && !i_mrd.slot_read |-> 32'(i_mrd.ppa.die) < DIES
-      && 32'(i_mrd.ppa.sb) < SUPERBLOCKS && 32'(i_mrd.ppa.page) < PAGES);
+      i_mrd_valid && !i_mrd.slot_read |-> int'(i_mrd.ppa.die) < DIES
+      && int'(i_mrd.ppa.sb) < SUPERBLOCKS && int'(i_mrd.ppa.page) < PAGES);
   a_grd_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grd_valid |-> 32'(i_grd.ppa.die) < DIES
-      && 32'(i_grd.ppa.sb) < SUPERBLOCKS && 32'(i_grd.ppa.page) < PAGES);
+      i_grd_valid |-> int'(i_grd.ppa.die) < DIES
+      && int'(i_grd.ppa.sb) < SUPERBLOCKS && int'(i_grd.ppa.page) < PAGES);
   a_srd_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_srd_valid |-> 32'(i_srd.ppa.die) < DIES
-      && 32'(i_srd.ppa.sb) < SUPERBLOCKS && 32'(i_srd.ppa.page) < PAGES);
+      i_srd_valid |-> int'(i_srd.ppa.die) < DIES
+      && int'(i_srd.ppa.sb) < SUPERBLOCKS && int'(i_srd.ppa.page) < PAGES);
   a_prog_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_valid |-> 32'(i_prog.die) < DIES
-      && 32'(i_prog.sb) < SUPERBLOCKS && 32'(i_prog.page) < PAGES);
+      i_prog_valid |-> int'(i_prog.die) < DIES
+      && int'(i_prog.sb) < SUPERBLOCKS && int'(i_prog.page) < PAGES);
   a_prog_oob :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prog_valid |-> prog_oob_legal);
   a_map_page_size :
   assert property (@(posedge i_clk) SEG_ENTRIES * 4 == MAP_PAGE_UNITS * 4096);
   a_erase_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_erase_valid |-> 32'(i_erase.die) < DIES && 32'(i_erase.sb) < SUPERBLOCKS);
+      i_erase_valid |-> int'(i_erase.die) < DIES && int'(i_erase.sb) < SUPERBLOCKS);
 `endif
 
 endmodule

@@ -11,11 +11,13 @@ module cfl_fsch_dieq
     parameter int MREAD_DEPTH = 8,
     parameter int PROG_DEPTH = 8,
     parameter int ERASE_DEPTH = 2,
-    localparam int CLASS_W = 3
+    parameter int AGING_W,
+    localparam int CLASS_COUNT = 6,
+    localparam int CLASS_W = $clog2(CLASS_COUNT)
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic [7:0] i_aging_limit,
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic [AGING_W-1:0] i_aging_limit,
 
     input  logic     i_hrd_push,
     input  hrd_req_t i_hrd,
@@ -67,9 +69,9 @@ module cfl_fsch_dieq
   localparam int PLANE_SEL_W = (PLANES > 1) ? $clog2(PLANES) : 1;
   localparam int HPOS_W = PLANE_SEL_W + UNIT_W;
   localparam int PAGE_KEY_W = SB_W + PAGE_W;
-  localparam int SKIP_W = 8;
-  localparam int OUT_W = 2;
+  localparam int SKIP_W = AGING_W;
   localparam int MAX_OUTSTANDING = 2;
+  localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int GROUP_W = $clog2(PROG_DEPTH + 1);
 
   typedef struct packed {
@@ -658,28 +660,28 @@ module cfl_fsch_dieq
       plan_valid_r && plan_class_r != CLASS_W'(CLASS_PROG) |-> plan_rest_r != '0);
   a_hrd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hrd_push |-> 32'(i_hrd.ppa.plane) < PLANES);
+      i_hrd_push |-> int'(i_hrd.ppa.plane) < PLANES);
   a_grd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grd_push |-> 32'(i_grd.ppa.plane) < PLANES && i_grd.unit_mask != '0);
+      i_grd_push |-> int'(i_grd.ppa.plane) < PLANES && i_grd.unit_mask != '0);
   a_srd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_srd_push |-> 32'(i_srd.ppa.plane) < PLANES);
+      i_srd_push |-> int'(i_srd.ppa.plane) < PLANES);
   a_summary_plan_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r && plan_class_r == CLASS_W'(CLASS_GREAD) && plan_summary_r |-> !sr_empty);
   a_mrd_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_push |-> 32'(i_mrd_ppa.plane) < PLANES
-      && 32'(i_mrd_ppa.unit) + MAP_PAGE_UNITS <= UNITS_PER_PAGE);
+      i_mrd_push |-> int'(i_mrd_ppa.plane) < PLANES
+      && int'(i_mrd_ppa.unit) + MAP_PAGE_UNITS <= UNITS_PER_PAGE);
   a_prog_plane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_push |-> 32'(i_prog.plane) < PLANES);
+      i_prog_push |-> int'(i_prog.plane) < PLANES);
   a_hrd_not_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hrd_push |-> !i_hrd.zero);
   a_prog_die :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_push |-> i_prog.die == DIE_W'(DIE) && 32'(i_prog.stream) < STREAMS);
+      i_prog_push |-> i_prog.die == DIE_W'(DIE) && int'(i_prog.stream) < STREAMS);
   a_prog_granted_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant && plan_class_r == CLASS_W'(CLASS_PROG) |-> !pr_empty);

@@ -79,7 +79,7 @@ module cfl_fsch_hdone
   assert property (@(posedge i_clk) (DEPTH & (DEPTH - 1)) == 0);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(count_r) + 32'(added) <= DEPTH + 32'(pop));
+      int'(count_r) + int'(added) <= DEPTH + int'(pop));
 `endif
 
 endmodule

@@ -66,7 +66,7 @@ module cfl_fsch_idfree #(
   a_free_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> count_r < COUNT_W'(COUNT));
   a_free_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> 32'(i_free_id) < COUNT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> int'(i_free_id) < COUNT);
   a_no_double_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_set_r[i_free_id]);
   a_alloc_is_free :

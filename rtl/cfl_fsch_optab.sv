@@ -9,7 +9,8 @@ module cfl_fsch_optab
     localparam int DIE_OP_W = $clog2(DIE_OPS),
     localparam int ZERO_OP_W = (ZERO_OPS > 1) ? $clog2(ZERO_OPS) : 1,
     localparam int PLANE_SEL_W = (PLANES > 1) ? $clog2(PLANES) : 1,
-    localparam int CLASS_W = 3
+    localparam int CLASS_COUNT = 6,
+    localparam int CLASS_W = $clog2(CLASS_COUNT)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -137,8 +138,8 @@ module cfl_fsch_optab
   assign is_zero_id = comp_r.id[OPID_W-1];
   assign die_index = id_low[DIE_OP_W-1:0];
   assign zero_index = id_low[ZERO_OP_W-1:0];
-  assign die_in_range = !is_zero_id && (32'(id_low) < DIE_OPS);
-  assign zero_in_range = is_zero_id && (32'(id_low) < ZERO_OPS);
+  assign die_in_range = !is_zero_id && (int'(id_low) < DIE_OPS);
+  assign zero_in_range = is_zero_id && (int'(id_low) < ZERO_OPS);
   assign live_beat = comp_valid_r && !comp_stale_r;
   assign die_known = live_beat && die_in_range && op_valid_r[die_index];
   assign zero_known = live_beat && zero_in_range && zero_valid_r[zero_index];
@@ -309,11 +310,11 @@ module cfl_fsch_optab
   a_alloc_die_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid && !i_alloc_id[OPID_W-1]
-      |-> 32'(i_alloc_id[OPID_W-2:0]) < DIE_OPS && !op_valid_r[i_alloc_id[DIE_OP_W-1:0]]);
+      |-> int'(i_alloc_id[OPID_W-2:0]) < DIE_OPS && !op_valid_r[i_alloc_id[DIE_OP_W-1:0]]);
   a_alloc_zero_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid && i_alloc_id[OPID_W-1]
-      |-> 32'(i_alloc_id[OPID_W-2:0]) < ZERO_OPS && !zero_valid_r[i_alloc_id[ZERO_OP_W-1:0]]);
+      |-> int'(i_alloc_id[OPID_W-2:0]) < ZERO_OPS && !zero_valid_r[i_alloc_id[ZERO_OP_W-1:0]]);
   a_route_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_route_valid |-> op_valid_r[i_route_index]);

@@ -52,12 +52,12 @@ module cfl_map
     input  mrd_done_t                    i_mrd_done,
     input  logic                         i_min_tvalid,
     output logic                         o_min_tready,
-    input  logic       [          127:0] i_min_tdata,
+    input  logic       [     BEAT_W-1:0] i_min_tdata,
     input  logic                         i_min_tlast,
     input  logic       [META_SLOT_W-1:0] i_min_tid,
     output logic                         o_gsum_valid,
     input  logic                         i_gsum_ready,
-    output logic       [          127:0] o_gsum_data,
+    output logic       [     BEAT_W-1:0] o_gsum_data,
     output logic                         o_gsum_last,
     output logic       [META_SLOT_W-1:0] o_gsum_mslot,
     input  logic                         i_gcas_valid,
@@ -666,7 +666,7 @@ module cfl_map
   end
 
   assign b_seq = replay_busy ? waiter_seq[replay_index] : a_seq_r;
-  assign b_seg = 32'(b_req.lba >> SEG_IDX_W);
+  assign b_seg = int'(b_req.lba) >> SEG_IDX_W;
 
   always @(posedge i_clk) begin
     if (o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
@@ -692,7 +692,7 @@ module cfl_map
   // Forced segments exist and hold until taken
   a_gforce_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gforce_valid |-> 32'(i_gforce_segment) < SEGMENTS)
+    i_gforce_valid |-> int'(i_gforce_segment) < SEGMENTS)
   else $error("cfl_map: forced writeback of segment %0d past the directory", i_gforce_segment);
 
   a_gforce_stable :
@@ -704,7 +704,7 @@ module cfl_map
 
   // Requests stay inside the map
   a_lba_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid |-> 32'(a_req.lba) < USER_LBAS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid |-> int'(a_req.lba) < USER_LBAS)
   else $error("cfl_map: LBA %0d past the user space", a_req.lba);
 
   // A segment is never both resident and held by an MSHR

@@ -86,6 +86,13 @@ module cfl_map_banks
         bank_en[slot]   = 1'b1;
         bank_addr[slot] = i_b_word;
       end
+
+      // Keep the banks idle in reset, where the requests come from registers
+      // not yet reset
+      if (!i_rst_n) begin
+        bank_en[slot] = 1'b0;
+        bank_we[slot] = 1'b0;
+      end
     end
   end
 

@@ -37,10 +37,13 @@ module cfl_map_dir
   localparam int READ_MSHR = 1;
   localparam int READ_GMCHK = 2;
 
-  typedef enum logic [1:0] {
-    UPDATE_IDLE  = 2'd0,
-    UPDATE_WRITE = 2'd1,
-    UPDATE_DELTA = 2'd2
+  localparam int UPDATE_STATES = 3;
+  localparam int UPDATE_W = $clog2(UPDATE_STATES);
+
+  typedef enum logic [UPDATE_W-1:0] {
+    UPDATE_IDLE,
+    UPDATE_WRITE,
+    UPDATE_DELTA
   } update_state_e;
 
   // Sweep
@@ -225,12 +228,12 @@ module cfl_map_dir
   // Segments stay inside the directory
   a_mreq_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mreq_grant |-> 32'(i_mreq_seg) < SEGMENTS)
+    o_mreq_grant |-> int'(i_mreq_seg) < SEGMENTS)
   else $error("cfl_map_dir: segment %0d past the directory", i_mreq_seg);
 
   a_gmchk_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gmchk_ready |-> 32'(i_gmchk_segment) < SEGMENTS)
+    o_gmchk_ready |-> int'(i_gmchk_segment) < SEGMENTS)
   else $error("cfl_map_dir: GC check of segment %0d past the directory", i_gmchk_segment);
 
   // The updated entry stays completed until it is released

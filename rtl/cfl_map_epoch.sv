@@ -1,5 +1,7 @@
 // Read epoch counters
-module cfl_map_epoch (
+module cfl_map_epoch
+  import cfl_pkg::*;
+(
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_enable,
@@ -13,13 +15,17 @@ module cfl_map_epoch (
     output logic o_epoch
 );
 
-  localparam int COUNT_W = 8;
+  // Every reader is a host read unit. One spare bit lets the overflow
+  // assertion see a miscount before the counter wraps.
+  localparam int EPOCHS = 2;
+  localparam int READERS = 2 ** UID_W;
+  localparam int COUNT_W = $clog2(READERS + 1) + 1;
 
-  logic                    current_r;
-  logic [1:0][COUNT_W-1:0] count_r;
-  logic [1:0][COUNT_W-1:0] count_nxt;
-  logic                    old_empty;
-  logic                    flip;
+  logic                           current_r;
+  logic [EPOCHS-1:0][COUNT_W-1:0] count_r;
+  logic [EPOCHS-1:0][COUNT_W-1:0] count_nxt;
+  logic                           old_empty;
+  logic                           flip;
 
   assign old_empty = count_r[!current_r] == '0;
   assign o_eflip_ready = i_enable && old_empty;
@@ -30,7 +36,7 @@ module cfl_map_epoch (
   // Joins in the flip cycle still count against the epoch they saw
   always_comb begin
     count_nxt = count_r;
-    for (int epoch = 0; epoch < 2; epoch++) begin
+    for (int epoch = 0; epoch < EPOCHS; epoch++) begin
       if (current_r == 1'(epoch)) begin
         count_nxt[epoch] = count_nxt[epoch] + COUNT_W'(i_join) + COUNT_W'(i_hjoin_valid);
       end
@@ -62,7 +68,7 @@ module cfl_map_epoch (
 
   a_join_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_join || i_hjoin_valid) |-> count_r[current_r] < COUNT_W'(254))
+    (i_join || i_hjoin_valid) |-> int'(count_r[current_r]) < (2 ** COUNT_W) - 2)
   else $error("cfl_map_epoch: epoch %0d counter full", current_r);
 `endif
 

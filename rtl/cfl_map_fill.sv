@@ -45,10 +45,14 @@ module cfl_map_fill
   localparam int COUNT_W = WORD_W + 2;
   localparam int GSUM_DEPTH = 2;
 
-  typedef enum logic [1:0] {
-    MODE_IDLE  = 2'd0,
-    MODE_FILL  = 2'd1,
-    MODE_CLEAR = 2'd2
+  localparam int MODES = 3;
+  localparam int MODE_W = $clog2(MODES);
+  localparam int GSUM_COUNT_W = $clog2(GSUM_DEPTH + 1);
+
+  typedef enum logic [MODE_W-1:0] {
+    MODE_IDLE,
+    MODE_FILL,
+    MODE_CLEAR
   } mode_e;
 
   typedef struct packed {
@@ -57,38 +61,38 @@ module cfl_map_fill
     logic [META_SLOT_W-1:0] mslot;
   } gsum_beat_t;
 
-  mode_e      [     MSHRS-1:0]              mode_r;
-  logic       [     MSHRS-1:0][COUNT_W-1:0] count_r;
-  logic       [     MSHRS-1:0]              lost_r;
-  logic       [     MSHRS-1:0][ BEAT_W-1:0] low_r;
+  mode_e      [       MSHRS-1:0]              mode_r;
+  logic       [       MSHRS-1:0][COUNT_W-1:0] count_r;
+  logic       [       MSHRS-1:0]              lost_r;
+  logic       [       MSHRS-1:0][ BEAT_W-1:0] low_r;
 
-  logic                                     fw_valid_r;
-  logic       [    SLOT_W-1:0]              fw_slot_r;
-  logic       [    WORD_W-1:0]              fw_word_r;
-  logic       [    BANK_W-1:0]              fw_data_r;
+  logic                                       fw_valid_r;
+  logic       [      SLOT_W-1:0]              fw_slot_r;
+  logic       [      WORD_W-1:0]              fw_word_r;
+  logic       [      BANK_W-1:0]              fw_data_r;
 
-  logic                                     done_valid_r;
-  logic       [    MSHR_W-1:0]              done_mshr_r;
-  logic                                     done_fail_r;
-  logic                                     done_ok;
-  logic                                     done_lose;
-  logic                                     map_loss_r;
+  logic                                       done_valid_r;
+  logic       [      MSHR_W-1:0]              done_mshr_r;
+  logic                                       done_fail_r;
+  logic                                       done_ok;
+  logic                                       done_lose;
+  logic                                       map_loss_r;
 
-  logic                                     summary_beat;
-  logic                                     forward;
-  logic                                     transfer;
-  logic                                     gsum_push;
-  logic                                     gsum_pop;
-  logic                                     gsum_room;
+  logic                                       summary_beat;
+  logic                                       forward;
+  logic                                       transfer;
+  logic                                       gsum_push;
+  logic                                       gsum_pop;
+  logic                                       gsum_room;
 
   // Summary beat buffer
-  gsum_beat_t [GSUM_DEPTH-1:0]              gsum_r;
-  logic                                     gsum_head_r;
-  logic                                     gsum_tail_r;
-  logic       [           1:0]              gsum_count_r;
-  logic                                     beat_take;
-  logic       [    MSHR_W-1:0]              beat_mshr;
-  logic       [   COUNT_W-1:0]              beat_count;
+  gsum_beat_t [  GSUM_DEPTH-1:0]              gsum_r;
+  logic                                       gsum_head_r;
+  logic                                       gsum_tail_r;
+  logic       [GSUM_COUNT_W-1:0]              gsum_count_r;
+  logic                                       beat_take;
+  logic       [      MSHR_W-1:0]              beat_mshr;
+  logic       [     COUNT_W-1:0]              beat_count;
 
   // Summary beats of the GC slots go on to the collector once the flash
   // side is live, and wait for room there. Every other beat is taken at
@@ -118,7 +122,7 @@ module cfl_map_fill
   // Forward summary beats through two entries, so that they flow at one a
   // cycle behind a registered ready
   assign gsum_pop  = o_gsum_valid && i_gsum_ready;
-  assign gsum_room = gsum_count_r < 2'(GSUM_DEPTH);
+  assign gsum_room = gsum_count_r < GSUM_COUNT_W'(GSUM_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,7 +136,7 @@ module cfl_map_fill
       if (gsum_pop) begin
         gsum_head_r <= !gsum_head_r;
       end
-      gsum_count_r <= gsum_count_r + 2'(gsum_push) - 2'(gsum_pop);
+      gsum_count_r <= gsum_count_r + GSUM_COUNT_W'(gsum_push) - GSUM_COUNT_W'(gsum_pop);
     end
   end
 

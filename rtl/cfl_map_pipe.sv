@@ -55,10 +55,13 @@ module cfl_map_pipe
 
   localparam int SEG_IDX_W = $clog2(SEG_ENTRIES);
 
-  typedef enum logic [1:0] {
-    VD_NONE = 2'd0,
-    VD_PIPE = 2'd1,
-    VD_DIR  = 2'd2
+  localparam int VD_SOURCES = 3;
+  localparam int VD_W = $clog2(VD_SOURCES);
+
+  typedef enum logic [VD_W-1:0] {
+    VD_NONE,
+    VD_PIPE,
+    VD_DIR
   } vd_owner_e;
 
   // Stage registers

@@ -14,28 +14,36 @@ package cfl_map_pkg;
 
   // Cache bank word of eight entries
   localparam int LANES = 8;
-  localparam int LANE_W = 3;
-  localparam int ENTRY_W = 32;
+  localparam int LANE_W = $clog2(LANES);
+  localparam int ENTRY_W = $bits(cfl_pkg::l2p_t);
   localparam int BANK_W = LANES * ENTRY_W;
 
-  // Request identifier, wide enough for a write-buffer index
-  localparam int ID_W = 8;
+  // Request identifier, wide enough for a write-buffer index, a GC check and
+  // a host read unit
+  localparam int ID_W = (cfl_pkg::WBI_W > cfl_pkg::GC_PEND_W) ?
+      ((cfl_pkg::WBI_W > cfl_pkg::UID_W) ? cfl_pkg::WBI_W : cfl_pkg::UID_W) :
+      ((cfl_pkg::GC_PEND_W > cfl_pkg::UID_W) ? cfl_pkg::GC_PEND_W : cfl_pkg::UID_W);
 
   // Directory entry
   localparam int DIR_W = 1 + cfl_pkg::PPA_W;
 
   // Entry patterns
-  localparam logic [ENTRY_W-1:0] ENTRY_LOST = {cfl_pkg::L2P_LOST, 30'd0};
+  localparam logic [ENTRY_W-1:0] ENTRY_LOST = ENTRY_W'(cfl_pkg::L2P_LOST) << (ENTRY_W - $bits(
+      cfl_pkg::l2p_kind_e
+  ));
 
-  typedef enum logic [2:0] {
-    MOP_LOOKUP = 3'd0,
-    MOP_WRITE  = 3'd1,
-    MOP_UNMAP  = 3'd2,
-    MOP_ACAS   = 3'd3,
-    MOP_GCAS   = 3'd4,
-    MOP_GCHK   = 3'd5,
-    MOP_XRD    = 3'd6,
-    MOP_FORCE  = 3'd7
+  localparam int MOPS = 8;
+  localparam int MOP_W = $clog2(MOPS);
+
+  typedef enum logic [MOP_W-1:0] {
+    MOP_LOOKUP,
+    MOP_WRITE,
+    MOP_UNMAP,
+    MOP_ACAS,
+    MOP_GCAS,
+    MOP_GCHK,
+    MOP_XRD,
+    MOP_FORCE
   } mop_e;
 
   // One request through the map pipeline. A WRITE carries BUFFERED(index)
@@ -66,26 +74,32 @@ package cfl_map_pkg;
     logic                      epoch;
   } queued_rsp_t;
 
-  typedef enum logic [3:0] {
-    MSHR_IDLE     = 4'd0,
-    MSHR_WAIT     = 4'd1,
-    MSHR_DIR      = 4'd2,
-    MSHR_DIR_READ = 4'd3,
-    MSHR_MRD      = 4'd4,
-    MSHR_MRD_SENT = 4'd5,
-    MSHR_FILL     = 4'd6,
-    MSHR_READY    = 4'd7,
-    MSHR_REPLAY   = 4'd8
+  localparam int MSHR_STATES = 9;
+  localparam int MSHR_STATE_W = $clog2(MSHR_STATES);
+
+  typedef enum logic [MSHR_STATE_W-1:0] {
+    MSHR_IDLE,
+    MSHR_WAIT,
+    MSHR_DIR,
+    MSHR_DIR_READ,
+    MSHR_MRD,
+    MSHR_MRD_SENT,
+    MSHR_FILL,
+    MSHR_READY,
+    MSHR_REPLAY
   } mshr_state_e;
 
   // A writeback entry stays HELD after its directory update while a slot
   // read of its metadata slot is outstanding
-  typedef enum logic [2:0] {
-    WBT_FREE   = 3'd0,
-    WBT_STREAM = 3'd1,
-    WBT_OUT    = 3'd2,
-    WBT_DONE   = 3'd3,
-    WBT_HELD   = 3'd4
+  localparam int WBT_STATES = 5;
+  localparam int WBT_STATE_W = $clog2(WBT_STATES);
+
+  typedef enum logic [WBT_STATE_W-1:0] {
+    WBT_FREE,
+    WBT_STREAM,
+    WBT_OUT,
+    WBT_DONE,
+    WBT_HELD
   } wbt_state_e;
 
 endpackage

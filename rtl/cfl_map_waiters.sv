@@ -24,7 +24,7 @@ module cfl_map_waiters
 
   localparam int REQ_W = $bits(mapreq_t);
   localparam int FIFO_DEPTH = 4;
-  localparam int FIFO_W = 2;
+  localparam int FIFO_W = $clog2(FIFO_DEPTH);
   localparam int FIFO_COUNT_W = FIFO_W + 1;
 
   typedef struct packed {
@@ -62,16 +62,17 @@ module cfl_map_waiters
 
   logic          [         REQ_W-1:0]                     ram_rdata;
 
-  // Payload store
+  // Payload store, idle in reset where its requests come from registers not
+  // yet reset
   cfl_ram_1r1w #(
       .DEPTH(WAITERS),
       .WIDTH(REQ_W)
   ) u_store (
       .i_clk  (i_clk),
-      .i_re   (issue),
+      .i_re   (issue && i_rst_n),
       .i_raddr(cursor_r),
       .o_rdata(ram_rdata),
-      .i_we   (i_push_valid),
+      .i_we   (i_push_valid && i_rst_n),
       .i_waddr(free_head_r),
       .i_wdata(i_push_req)
   );

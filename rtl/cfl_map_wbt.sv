@@ -57,58 +57,60 @@ module cfl_map_wbt
   localparam int BEATS = 2 * WORDS;
   localparam int BEAT_CNT_W = $clog2(BEATS);
   localparam int QUEUE_W = WBT_W + 1;
+  localparam int BUFFER_WORDS = 2;
+  localparam int BUFFER_COUNT_W = $clog2(BUFFER_WORDS + 1);
 
-  wbt_state_e [   ENTRIES-1:0]             state_r;
-  logic       [   ENTRIES-1:0][ SEG_W-1:0] seg_r;
-  logic       [   ENTRIES-1:0][SLOT_W-1:0] slot_r;
-  logic       [   ENTRIES-1:0][MSHR_W-1:0] mshr_r;
-  logic       [   ENTRIES-1:0]             copy_r;
-  logic       [   ENTRIES-1:0]             forced_r;
-  logic       [   ENTRIES-1:0]             placed_r;
-  logic       [   ENTRIES-1:0]             padded_r;
-  ppa_t       [   ENTRIES-1:0]             ppa_r;
+  wbt_state_e [       ENTRIES-1:0]             state_r;
+  logic       [       ENTRIES-1:0][ SEG_W-1:0] seg_r;
+  logic       [       ENTRIES-1:0][SLOT_W-1:0] slot_r;
+  logic       [       ENTRIES-1:0][MSHR_W-1:0] mshr_r;
+  logic       [       ENTRIES-1:0]             copy_r;
+  logic       [       ENTRIES-1:0]             forced_r;
+  logic       [       ENTRIES-1:0]             placed_r;
+  logic       [       ENTRIES-1:0]             padded_r;
+  ppa_t       [       ENTRIES-1:0]             ppa_r;
 
   // Entries waiting to be streamed, in allocation order
-  logic       [   ENTRIES-1:0][ WBT_W-1:0] queue_r;
-  logic       [     WBT_W-1:0]             queue_head_r;
-  logic       [     WBT_W-1:0]             queue_tail_r;
-  logic       [   QUEUE_W-1:0]             queue_count_r;
+  logic       [       ENTRIES-1:0][ WBT_W-1:0] queue_r;
+  logic       [         WBT_W-1:0]             queue_head_r;
+  logic       [         WBT_W-1:0]             queue_tail_r;
+  logic       [       QUEUE_W-1:0]             queue_count_r;
 
   // Stream engine with a two-word buffer
-  logic                                    active_r;
-  logic       [     WBT_W-1:0]             entry_r;
-  logic       [      WORD_W:0]             read_word_r;
-  logic                                    read_r;
-  logic       [           1:0][BANK_W-1:0] buffer_r;
-  logic                                    buffer_head_r;
-  logic                                    buffer_tail_r;
-  logic       [           1:0]             buffer_count_r;
-  logic                                    half_r;
-  logic       [BEAT_CNT_W-1:0]             beat_r;
+  logic                                        active_r;
+  logic       [         WBT_W-1:0]             entry_r;
+  logic       [          WORD_W:0]             read_word_r;
+  logic                                        read_r;
+  logic       [  BUFFER_WORDS-1:0][BANK_W-1:0] buffer_r;
+  logic                                        buffer_head_r;
+  logic                                        buffer_tail_r;
+  logic       [BUFFER_COUNT_W-1:0]             buffer_count_r;
+  logic                                        half_r;
+  logic       [    BEAT_CNT_W-1:0]             beat_r;
 
-  logic       [   ENTRIES-1:0]             free;
-  logic       [   ENTRIES-1:0]             hit_vector;
-  logic       [   ENTRIES-1:0]             place_vector;
-  logic       [   ENTRIES-1:0]             done_vector;
-  logic       [   ENTRIES-1:0]             free_vector;
-  logic       [     WBT_W-1:0]             free_index;
-  logic       [     WBT_W-1:0]             done_index;
-  logic                                    start;
-  logic                                    beat_fire;
-  logic                                    last_beat;
-  logic                                    stream_end;
-  logic                                    place_valid;
-  logic       [     WBT_W-1:0]             place_index;
-  logic       [   ENTRIES-1:0]             copy_live;
-  logic       [       WBT_W:0]             copy_count;
+  logic       [       ENTRIES-1:0]             free;
+  logic       [       ENTRIES-1:0]             hit_vector;
+  logic       [       ENTRIES-1:0]             place_vector;
+  logic       [       ENTRIES-1:0]             done_vector;
+  logic       [       ENTRIES-1:0]             free_vector;
+  logic       [         WBT_W-1:0]             free_index;
+  logic       [         WBT_W-1:0]             done_index;
+  logic                                        start;
+  logic                                        beat_fire;
+  logic                                        last_beat;
+  logic                                        stream_end;
+  logic                                        place_valid;
+  logic       [         WBT_W-1:0]             place_index;
+  logic       [       ENTRIES-1:0]             copy_live;
+  logic       [           WBT_W:0]             copy_count;
 
   // Pad requests
-  logic       [   ENTRIES-1:0]             pad_need;
-  logic       [   ENTRIES-1:0]             pad_vector;
-  logic       [     WBT_W-1:0]             pad_index;
-  logic                                    pad_load;
-  logic                                    padp_valid_r;
-  ppa_t                                    padp_r;
+  logic       [       ENTRIES-1:0]             pad_need;
+  logic       [       ENTRIES-1:0]             pad_vector;
+  logic       [         WBT_W-1:0]             pad_index;
+  logic                                        pad_load;
+  logic                                        padp_valid_r;
+  ppa_t                                        padp_r;
 
   function automatic logic [WBT_W-1:0] encode(input logic [ENTRIES-1:0] onehot);
     logic [WBT_W-1:0] index;
@@ -298,7 +300,7 @@ module cfl_map_wbt
   // a slot that the pipeline still uses, so stage D's write goes first and
   // stage B waits for the copy's read.
   assign o_st_want = active_r && (read_word_r < (WORD_W + 1)'(WORDS)) &&
-      ({1'b0, buffer_count_r} + {2'b0, read_r} < 3'd2);
+      (int'(buffer_count_r) + int'(read_r) < BUFFER_WORDS);
   assign o_st_read = o_st_want && !(i_d_write && (i_d_slot == o_st_slot));
   assign o_st_slot = slot_r[entry_r];
   assign o_st_word = read_word_r[WORD_W-1:0];
@@ -356,7 +358,8 @@ module cfl_map_wbt
           buffer_head_r <= !buffer_head_r;
         end
       end
-      buffer_count_r <= buffer_count_r + 2'(read_r) - 2'(beat_fire && half_r);
+      buffer_count_r <= buffer_count_r + BUFFER_COUNT_W'(read_r) -
+          BUFFER_COUNT_W'(beat_fire && half_r);
     end
   end
 
@@ -452,7 +455,7 @@ module cfl_map_wbt
   else $error("cfl_map_wbt: stream queue overflow");
 
   a_buffer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_count_r <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buffer_count_r) <= BUFFER_WORDS)
   else $error("cfl_map_wbt: stream buffer overflow");
 
   // Pad requests hold until taken
