@@ -113,8 +113,8 @@ module cfl_map
   if (SEGMENTS < 2 || SEGMENTS > 2 ** SEG_W || SEGMENTS * SEG_ENTRIES < USER_LBAS) begin : g_bad_segments
     $error("cfl_map: SEGMENTS must cover USER_LBAS and fit the segment field");
   end
-  if (MAP_PAGE_UNITS < 1 || MAP_PAGE_UNITS >= 2 ** AMOUNT_W) begin : g_bad_units
-    $error("cfl_map: MAP_PAGE_UNITS must fit the valid-count amount");
+  if (SEG_ENTRIES * ENTRY_W != MAP_PAGE_UNITS * SUMMARY_BEATS * BEAT_W) begin : g_bad_units
+    $error("cfl_map: a map page must fill MAP_PAGE_UNITS units");
   end
   if (DIES > MAX_DIES || PLANES > MAX_PLANES || PAGES > 2 ** PAGE_W || SUPERBLOCKS > 2 ** SB_W) begin : g_bad_flash
     $error("cfl_map: flash geometry does not fit the PPA fields");
