@@ -52,12 +52,12 @@ module cfl_map
     input  mrd_done_t                    i_mrd_done,
     input  logic                         i_min_tvalid,
     output logic                         o_min_tready,
-    input  logic       [          127:0] i_min_tdata,
+    input  logic       [     BEAT_W-1:0] i_min_tdata,
     input  logic                         i_min_tlast,
     input  logic       [META_SLOT_W-1:0] i_min_tid,
     output logic                         o_gsum_valid,
     input  logic                         i_gsum_ready,
-    output logic       [          127:0] o_gsum_data,
+    output logic       [     BEAT_W-1:0] o_gsum_data,
     output logic                         o_gsum_last,
     output logic       [META_SLOT_W-1:0] o_gsum_mslot,
     input  logic                         i_gcas_valid,
@@ -113,8 +113,8 @@ module cfl_map
   if (SEGMENTS < 2 || SEGMENTS > 2 ** SEG_W || SEGMENTS * SEG_ENTRIES < USER_LBAS) begin : g_bad_segments
     $error("cfl_map: SEGMENTS must cover USER_LBAS and fit the segment field");
   end
-  if (MAP_PAGE_UNITS < 1 || MAP_PAGE_UNITS >= 2 ** AMOUNT_W) begin : g_bad_units
-    $error("cfl_map: MAP_PAGE_UNITS must fit the valid-count amount");
+  if (SEG_ENTRIES * ENTRY_W != MAP_PAGE_UNITS * SUMMARY_BEATS * BEAT_W) begin : g_bad_units
+    $error("cfl_map: a map page must fill MAP_PAGE_UNITS units");
   end
   if (DIES > MAX_DIES || PLANES > MAX_PLANES || PAGES > 2 ** PAGE_W || SUPERBLOCKS > 2 ** SB_W) begin : g_bad_flash
     $error("cfl_map: flash geometry does not fit the PPA fields");
@@ -176,8 +176,13 @@ module cfl_map
   logic        [     SLOT_W-1:0]             wbt_alloc_slot;
   logic        [     MSHR_W-1:0]             wbt_alloc_mshr;
   logic                                      wbt_alloc_copy;
-  logic        [WBT_ENTRIES-1:0]             wbt_waited;
   logic                                      wbt_full_wait;
+  logic        [WBT_ENTRIES-1:0]             wbt_read_hold;
+  logic        [WBT_ENTRIES-1:0]             wbt_placed;
+  logic        [WBT_ENTRIES-1:0]             wbt_freed;
+  logic                                      claim_refill;
+  logic        [      WBT_W-1:0]             claim_wbt;
+  logic        [CACHE_SLOTS-1:0]             busy_slots;
   logic                                      wbt_release_valid;
   logic        [      WBT_W-1:0]             wbt_release_index;
   logic        [WBT_ENTRIES-1:0]             wbt_done_pending;
@@ -188,6 +193,7 @@ module cfl_map
 
   // Forced writebacks
   logic                                      force_done;
+  logic                                      force_drop;
   logic                                      force_busy;
   logic                                      force_pad;
   logic        [        WBT_W:0]             copy_count;
@@ -284,79 +290,82 @@ module cfl_map
   cfl_map_mshr #(
       .SEG_ENTRIES(SEG_ENTRIES)
   ) u_mshr (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_flash_live       (i_flash_live),
-      .i_a_valid          (a_valid),
-      .i_a_req            (a_req),
-      .o_a_take           (a_take),
-      .o_a_seg            (a_seg),
-      .o_push_valid       (push_valid),
-      .o_push_mshr        (push_mshr),
-      .o_push_new         (push_new),
-      .i_can_push         (can_push),
-      .o_start_valid      (start_valid),
-      .o_start_mshr       (start_mshr),
-      .i_replay_busy      (replay_busy),
-      .i_replay_valid     (replay_valid),
-      .i_replay_req       (replay_req),
-      .i_replay_last      (replay_last),
-      .i_replay_mshr      (replay_mshr),
-      .o_replay_pop       (replay_pop),
-      .i_b_ready          (b_ready),
-      .o_b_load           (b_load),
-      .o_b_req            (b_req),
-      .o_b_slot           (b_slot),
-      .i_hit              (hit),
-      .i_hit_slot         (hit_slot),
-      .o_touch_valid      (touch_valid),
-      .o_touch_slot       (touch_slot),
-      .o_claim_valid      (claim_valid),
-      .o_claim_slot       (claim_slot),
-      .o_claim_seg        (claim_seg),
-      .o_release_valid    (release_valid),
-      .o_release_slot     (release_slot),
-      .o_release_dirty    (release_dirty),
-      .i_victim_valid     (victim_valid),
-      .i_victim_slot      (victim_slot),
-      .i_victim_occupied  (victim_occupied),
-      .i_victim_dirty     (victim_dirty),
-      .i_victim_seg       (victim_seg),
-      .i_wbt_hit          (wbt_hit),
-      .i_wbt_hit_index    (wbt_hit_index),
-      .i_wbt_free_valid   (wbt_free_valid),
-      .o_wbt_alloc_valid  (wbt_alloc_valid),
-      .o_wbt_alloc_seg    (wbt_alloc_seg),
-      .o_wbt_alloc_slot   (wbt_alloc_slot),
-      .o_wbt_alloc_mshr   (wbt_alloc_mshr),
-      .o_wbt_alloc_copy   (wbt_alloc_copy),
-      .o_clean_valid      (clean_valid),
-      .o_clean_slot       (clean_slot),
-      .o_force_done       (force_done),
-      .i_wbt_release_valid(wbt_release_valid),
-      .i_wbt_release_index(wbt_release_index),
-      .i_evict_done_valid (evict_done_valid),
-      .i_evict_done_mshr  (evict_done_mshr),
-      .o_dir_valid        (dir_valid),
-      .o_dir_mshr         (dir_mshr),
-      .o_dir_seg          (dir_seg),
-      .i_dir_grant        (dir_grant),
-      .i_dir_rsp_valid    (dir_rsp_valid),
-      .i_dir_rsp_mshr     (dir_rsp_mshr),
-      .i_dir_rsp_entry    (dir_rsp_entry),
-      .o_mrd_valid        (o_mrd_valid),
-      .i_mrd_ready        (i_mrd_ready),
-      .o_mrd              (o_mrd),
-      .o_evt_map_read     (o_evt_map_read),
-      .o_wbt_waited       (wbt_waited),
-      .o_wbt_full_wait    (wbt_full_wait),
-      .o_arm_valid        (arm_valid),
-      .o_arm_mshr         (arm_mshr),
-      .o_clear_valid      (clear_valid),
-      .o_clear_mshr       (clear_mshr),
-      .i_complete         (complete),
-      .i_fill_lost        (clr_lost),
-      .o_mshr_slot        (mshr_slot)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flash_live      (i_flash_live),
+      .i_a_valid         (a_valid),
+      .i_a_req           (a_req),
+      .o_a_take          (a_take),
+      .o_a_seg           (a_seg),
+      .o_push_valid      (push_valid),
+      .o_push_mshr       (push_mshr),
+      .o_push_new        (push_new),
+      .i_can_push        (can_push),
+      .o_start_valid     (start_valid),
+      .o_start_mshr      (start_mshr),
+      .i_replay_busy     (replay_busy),
+      .i_replay_valid    (replay_valid),
+      .i_replay_req      (replay_req),
+      .i_replay_last     (replay_last),
+      .i_replay_mshr     (replay_mshr),
+      .o_replay_pop      (replay_pop),
+      .i_b_ready         (b_ready),
+      .o_b_load          (b_load),
+      .o_b_req           (b_req),
+      .o_b_slot          (b_slot),
+      .i_hit             (hit),
+      .i_hit_slot        (hit_slot),
+      .o_touch_valid     (touch_valid),
+      .o_touch_slot      (touch_slot),
+      .o_claim_valid     (claim_valid),
+      .o_claim_slot      (claim_slot),
+      .o_claim_seg       (claim_seg),
+      .o_claim_refill    (claim_refill),
+      .o_claim_wbt       (claim_wbt),
+      .o_release_valid   (release_valid),
+      .o_release_slot    (release_slot),
+      .o_release_dirty   (release_dirty),
+      .i_victim_valid    (victim_valid),
+      .i_victim_slot     (victim_slot),
+      .i_victim_occupied (victim_occupied),
+      .i_victim_dirty    (victim_dirty),
+      .i_victim_seg      (victim_seg),
+      .i_wbt_hit         (wbt_hit),
+      .i_wbt_hit_index   (wbt_hit_index),
+      .i_wbt_free_valid  (wbt_free_valid),
+      .i_wbt_placed      (wbt_placed),
+      .i_wbt_freed       (wbt_freed),
+      .o_wbt_read_hold   (wbt_read_hold),
+      .o_wbt_alloc_valid (wbt_alloc_valid),
+      .o_wbt_alloc_seg   (wbt_alloc_seg),
+      .o_wbt_alloc_slot  (wbt_alloc_slot),
+      .o_wbt_alloc_mshr  (wbt_alloc_mshr),
+      .o_wbt_alloc_copy  (wbt_alloc_copy),
+      .o_clean_valid     (clean_valid),
+      .o_clean_slot      (clean_slot),
+      .o_force_done      (force_done),
+      .o_force_drop      (force_drop),
+      .i_evict_done_valid(evict_done_valid),
+      .i_evict_done_mshr (evict_done_mshr),
+      .o_dir_valid       (dir_valid),
+      .o_dir_mshr        (dir_mshr),
+      .o_dir_seg         (dir_seg),
+      .i_dir_grant       (dir_grant),
+      .i_dir_rsp_valid   (dir_rsp_valid),
+      .i_dir_rsp_mshr    (dir_rsp_mshr),
+      .i_dir_rsp_entry   (dir_rsp_entry),
+      .o_mrd_valid       (o_mrd_valid),
+      .i_mrd_ready       (i_mrd_ready),
+      .o_mrd             (o_mrd),
+      .o_evt_map_read    (o_evt_map_read),
+      .o_wbt_full_wait   (wbt_full_wait),
+      .o_arm_valid       (arm_valid),
+      .o_arm_mshr        (arm_mshr),
+      .o_clear_valid     (clear_valid),
+      .o_clear_mshr      (clear_mshr),
+      .i_complete        (complete),
+      .i_fill_lost       (clr_lost),
+      .o_mshr_slot       (mshr_slot)
   );
 
   cfl_map_waiters u_waiters (
@@ -390,6 +399,9 @@ module cfl_map
       .i_claim_valid    (claim_valid),
       .i_claim_slot     (claim_slot),
       .i_claim_seg      (claim_seg),
+      .i_claim_refill   (claim_refill),
+      .i_claim_wbt      (claim_wbt),
+      .i_wbt_freed      (wbt_freed),
       .i_release_valid  (release_valid),
       .i_release_slot   (release_slot),
       .i_release_dirty  (release_dirty),
@@ -398,6 +410,7 @@ module cfl_map
       .i_clean_valid    (clean_valid),
       .i_clean_slot     (clean_slot),
       .i_pin            (pin),
+      .i_busy           (busy_slots),
       .o_victim_valid   (victim_valid),
       .o_victim_slot    (victim_slot),
       .o_victim_occupied(victim_occupied),
@@ -422,6 +435,7 @@ module cfl_map
       .o_pin              (pin),
       .o_copy_count       (copy_count),
       .i_force_pad        (force_pad),
+      .i_force_drop       (force_drop),
       .i_d_write          (d_write),
       .i_d_slot           (d_slot),
       .o_st_want          (st_want),
@@ -439,8 +453,10 @@ module cfl_map
       .i_wbk_place        (i_wbk_place),
       .i_wbk_done_valid   (i_wbk_done_valid),
       .i_wbk_done         (i_wbk_done),
-      .i_waited           (wbt_waited),
       .i_full_wait        (wbt_full_wait),
+      .i_read_hold        (wbt_read_hold),
+      .o_placed           (wbt_placed),
+      .o_freed            (wbt_freed),
       .o_padp_valid       (o_padp_valid),
       .i_padp_ready       (i_padp_ready),
       .o_padp             (o_padp),
@@ -452,8 +468,7 @@ module cfl_map
   );
 
   cfl_map_dir #(
-      .SEGMENTS      (SEGMENTS),
-      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+      .SEGMENTS(SEGMENTS)
   ) u_dir (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -565,6 +580,7 @@ module cfl_map
       .o_d_word        (d_word),
       .o_d_data        (d_data),
       .o_c_slot        (c_slot),
+      .o_busy_slots    (busy_slots),
       .i_c_rdata       (c_rdata),
       .i_epoch         (o_epoch),
       .o_join          (join_valid),
@@ -650,7 +666,7 @@ module cfl_map
   end
 
   assign b_seq = replay_busy ? waiter_seq[replay_index] : a_seq_r;
-  assign b_seg = 32'(b_req.lba >> SEG_IDX_W);
+  assign b_seg = int'(b_req.lba) >> SEG_IDX_W;
 
   always @(posedge i_clk) begin
     if (o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
@@ -676,7 +692,7 @@ module cfl_map
   // Forced segments exist and hold until taken
   a_gforce_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gforce_valid |-> 32'(i_gforce_segment) < SEGMENTS)
+    i_gforce_valid |-> int'(i_gforce_segment) < SEGMENTS)
   else $error("cfl_map: forced writeback of segment %0d past the directory", i_gforce_segment);
 
   a_gforce_stable :
@@ -688,7 +704,7 @@ module cfl_map
 
   // Requests stay inside the map
   a_lba_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid |-> 32'(a_req.lba) < USER_LBAS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid |-> int'(a_req.lba) < USER_LBAS)
   else $error("cfl_map: LBA %0d past the user space", a_req.lba);
 
   // A segment is never both resident and held by an MSHR

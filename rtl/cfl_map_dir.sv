@@ -3,8 +3,7 @@ module cfl_map_dir
   import cfl_pkg::*;
   import cfl_map_pkg::*;
 #(
-    parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
+    parameter int SEGMENTS = 32768
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
@@ -38,10 +37,13 @@ module cfl_map_dir
   localparam int READ_MSHR = 1;
   localparam int READ_GMCHK = 2;
 
-  typedef enum logic [1:0] {
-    UPDATE_IDLE  = 2'd0,
-    UPDATE_WRITE = 2'd1,
-    UPDATE_DELTA = 2'd2
+  localparam int UPDATE_STATES = 3;
+  localparam int UPDATE_W = $clog2(UPDATE_STATES);
+
+  typedef enum logic [UPDATE_W-1:0] {
+    UPDATE_IDLE,
+    UPDATE_WRITE,
+    UPDATE_DELTA
   } update_state_e;
 
   // Sweep
@@ -185,7 +187,7 @@ module cfl_map_dir
   assign o_gmchk_rsp_valid = read_kind_r[READ_GMCHK];
   assign o_gmchk_rsp_live = ram_rdata.written && (ram_rdata.ppa == gmchk_ppa_r);
 
-  // Point the directory at the new map page and move the page's count
+  // Point the directory at the new map page and move one map page count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       update_state_r <= UPDATE_IDLE;
@@ -201,12 +203,12 @@ module cfl_map_dir
         end
         UPDATE_WRITE: begin
           update_state_r    <= UPDATE_DELTA;
-          delta_r.map_page  <= 1'b0;
+          delta_r.map_page  <= 1'b1;
           delta_r.dec_valid <= ram_rdata.written;
           delta_r.dec_sb    <= ram_rdata.ppa.sb;
           delta_r.inc_valid <= 1'b1;
           delta_r.inc_sb    <= new_entry.ppa.sb;
-          delta_r.amount    <= AMOUNT_W'(MAP_PAGE_UNITS);
+          delta_r.amount    <= AMOUNT_W'(1);
         end
         default: begin
           if (i_dv_accept) begin
@@ -226,12 +228,12 @@ module cfl_map_dir
   // Segments stay inside the directory
   a_mreq_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mreq_grant |-> 32'(i_mreq_seg) < SEGMENTS)
+    o_mreq_grant |-> int'(i_mreq_seg) < SEGMENTS)
   else $error("cfl_map_dir: segment %0d past the directory", i_mreq_seg);
 
   a_gmchk_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gmchk_ready |-> 32'(i_gmchk_segment) < SEGMENTS)
+    o_gmchk_ready |-> int'(i_gmchk_segment) < SEGMENTS)
   else $error("cfl_map_dir: GC check of segment %0d past the directory", i_gmchk_segment);
 
   // The updated entry stays completed until it is released

@@ -21,6 +21,7 @@ module cfl_map_wbt
     output logic       [CACHE_SLOTS-1:0]            o_pin,
     output logic       [        WBT_W:0]            o_copy_count,
     input  logic                                    i_force_pad,
+    input  logic                                    i_force_drop,
     input  logic                                    i_d_write,
     input  logic       [     SLOT_W-1:0]            i_d_slot,
     output logic                                    o_st_want,
@@ -38,8 +39,10 @@ module cfl_map_wbt
     input  wbk_place_t                              i_wbk_place,
     input  logic                                    i_wbk_done_valid,
     input  wbk_done_t                               i_wbk_done,
-    input  logic       [WBT_ENTRIES-1:0]            i_waited,
     input  logic                                    i_full_wait,
+    input  logic       [WBT_ENTRIES-1:0]            i_read_hold,
+    output logic       [WBT_ENTRIES-1:0]            o_placed,
+    output logic       [WBT_ENTRIES-1:0]            o_freed,
     output logic                                    o_padp_valid,
     input  logic                                    i_padp_ready,
     output ppa_t                                    o_padp,
@@ -54,57 +57,60 @@ module cfl_map_wbt
   localparam int BEATS = 2 * WORDS;
   localparam int BEAT_CNT_W = $clog2(BEATS);
   localparam int QUEUE_W = WBT_W + 1;
+  localparam int BUFFER_WORDS = 2;
+  localparam int BUFFER_COUNT_W = $clog2(BUFFER_WORDS + 1);
 
-  wbt_state_e [   ENTRIES-1:0]             state_r;
-  logic       [   ENTRIES-1:0][ SEG_W-1:0] seg_r;
-  logic       [   ENTRIES-1:0][SLOT_W-1:0] slot_r;
-  logic       [   ENTRIES-1:0][MSHR_W-1:0] mshr_r;
-  logic       [   ENTRIES-1:0]             copy_r;
-  logic       [   ENTRIES-1:0]             placed_r;
-  logic       [   ENTRIES-1:0]             padded_r;
-  ppa_t       [   ENTRIES-1:0]             ppa_r;
+  wbt_state_e [       ENTRIES-1:0]             state_r;
+  logic       [       ENTRIES-1:0][ SEG_W-1:0] seg_r;
+  logic       [       ENTRIES-1:0][SLOT_W-1:0] slot_r;
+  logic       [       ENTRIES-1:0][MSHR_W-1:0] mshr_r;
+  logic       [       ENTRIES-1:0]             copy_r;
+  logic       [       ENTRIES-1:0]             forced_r;
+  logic       [       ENTRIES-1:0]             placed_r;
+  logic       [       ENTRIES-1:0]             padded_r;
+  ppa_t       [       ENTRIES-1:0]             ppa_r;
 
   // Entries waiting to be streamed, in allocation order
-  logic       [   ENTRIES-1:0][ WBT_W-1:0] queue_r;
-  logic       [     WBT_W-1:0]             queue_head_r;
-  logic       [     WBT_W-1:0]             queue_tail_r;
-  logic       [   QUEUE_W-1:0]             queue_count_r;
+  logic       [       ENTRIES-1:0][ WBT_W-1:0] queue_r;
+  logic       [         WBT_W-1:0]             queue_head_r;
+  logic       [         WBT_W-1:0]             queue_tail_r;
+  logic       [       QUEUE_W-1:0]             queue_count_r;
 
   // Stream engine with a two-word buffer
-  logic                                    active_r;
-  logic       [     WBT_W-1:0]             entry_r;
-  logic       [      WORD_W:0]             read_word_r;
-  logic                                    read_r;
-  logic       [           1:0][BANK_W-1:0] buffer_r;
-  logic                                    buffer_head_r;
-  logic                                    buffer_tail_r;
-  logic       [           1:0]             buffer_count_r;
-  logic                                    half_r;
-  logic       [BEAT_CNT_W-1:0]             beat_r;
+  logic                                        active_r;
+  logic       [         WBT_W-1:0]             entry_r;
+  logic       [          WORD_W:0]             read_word_r;
+  logic                                        read_r;
+  logic       [  BUFFER_WORDS-1:0][BANK_W-1:0] buffer_r;
+  logic                                        buffer_head_r;
+  logic                                        buffer_tail_r;
+  logic       [BUFFER_COUNT_W-1:0]             buffer_count_r;
+  logic                                        half_r;
+  logic       [    BEAT_CNT_W-1:0]             beat_r;
 
-  logic       [   ENTRIES-1:0]             free;
-  logic       [   ENTRIES-1:0]             hit_vector;
-  logic       [   ENTRIES-1:0]             place_vector;
-  logic       [   ENTRIES-1:0]             done_vector;
-  logic       [   ENTRIES-1:0]             free_vector;
-  logic       [     WBT_W-1:0]             free_index;
-  logic       [     WBT_W-1:0]             done_index;
-  logic                                    start;
-  logic                                    beat_fire;
-  logic                                    last_beat;
-  logic                                    stream_end;
-  logic                                    place_valid;
-  logic       [     WBT_W-1:0]             place_index;
-  logic       [   ENTRIES-1:0]             copy_live;
-  logic       [       WBT_W:0]             copy_count;
+  logic       [       ENTRIES-1:0]             free;
+  logic       [       ENTRIES-1:0]             hit_vector;
+  logic       [       ENTRIES-1:0]             place_vector;
+  logic       [       ENTRIES-1:0]             done_vector;
+  logic       [       ENTRIES-1:0]             free_vector;
+  logic       [         WBT_W-1:0]             free_index;
+  logic       [         WBT_W-1:0]             done_index;
+  logic                                        start;
+  logic                                        beat_fire;
+  logic                                        last_beat;
+  logic                                        stream_end;
+  logic                                        place_valid;
+  logic       [         WBT_W-1:0]             place_index;
+  logic       [       ENTRIES-1:0]             copy_live;
+  logic       [           WBT_W:0]             copy_count;
 
   // Pad requests
-  logic       [   ENTRIES-1:0]             pad_need;
-  logic       [   ENTRIES-1:0]             pad_vector;
-  logic       [     WBT_W-1:0]             pad_index;
-  logic                                    pad_load;
-  logic                                    padp_valid_r;
-  ppa_t                                    padp_r;
+  logic       [       ENTRIES-1:0]             pad_need;
+  logic       [       ENTRIES-1:0]             pad_vector;
+  logic       [         WBT_W-1:0]             pad_index;
+  logic                                        pad_load;
+  logic                                        padp_valid_r;
+  ppa_t                                        padp_r;
 
   function automatic logic [WBT_W-1:0] encode(input logic [ENTRIES-1:0] onehot);
     logic [WBT_W-1:0] index;
@@ -164,22 +170,38 @@ module cfl_map_wbt
     end
   end
 
+  // Free an entry after its directory update, or once its last slot read
+  // has completed
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      o_freed[entry] = ((state_r[entry] == WBT_HELD) && !i_read_hold[entry]) ||
+          (i_release_valid && (i_release_index == WBT_W'(entry)) && !i_read_hold[entry]);
+    end
+  end
+
+  assign o_placed = placed_r;
+
   // Table entries
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= {ENTRIES{WBT_FREE}};
       copy_r   <= '0;
+      forced_r <= '0;
       placed_r <= '0;
       padded_r <= '0;
     end else begin
       if (i_alloc_valid) begin
         state_r[free_index]  <= WBT_STREAM;
         copy_r[free_index]   <= i_alloc_copy;
+        forced_r[free_index] <= i_alloc_copy;
         placed_r[free_index] <= 1'b0;
         padded_r[free_index] <= 1'b0;
       end
       if (pad_load) begin
         padded_r[pad_index] <= 1'b1;
+      end
+      if (i_force_drop) begin
+        forced_r[o_hit_index] <= 1'b1;
       end
       if (stream_end) begin
         state_r[entry_r] <= WBT_OUT;
@@ -194,7 +216,12 @@ module cfl_map_wbt
         state_r[done_index] <= WBT_DONE;
       end
       if (i_release_valid) begin
-        state_r[i_release_index] <= WBT_FREE;
+        state_r[i_release_index] <= i_read_hold[i_release_index] ? WBT_HELD : WBT_FREE;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if ((state_r[entry] == WBT_HELD) && !i_read_hold[entry]) begin
+          state_r[entry] <= WBT_FREE;
+        end
       end
     end
   end
@@ -210,15 +237,16 @@ module cfl_map_wbt
     end
   end
 
-  // Ask once for each placed writeback that a miss waits on to be padded.
-  // A miss held for a free entry waits on all of them. The victim of GC
-  // waits on forced copies, which are padded once no force is pending so
-  // that a run of forces shares die groups.
+  // Ask once for each placed writeback to be padded while a miss waits for
+  // a free entry. Misses to a segment under writeback read its slot and ask
+  // for nothing. The victim of GC waits on forced copies and on writebacks
+  // that a force found in flight, which are padded once no force is pending
+  // so that a run of forces shares die groups.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      pad_need[entry] = placed_r[entry] && !padded_r[entry] && (state_r[entry] != WBT_DONE) &&
-          (state_r[entry] != WBT_FREE) &&
-          (i_waited[entry] || i_full_wait || (copy_r[entry] && i_force_pad));
+      pad_need[entry] = placed_r[entry] && !padded_r[entry] &&
+          ((state_r[entry] == WBT_STREAM) || (state_r[entry] == WBT_OUT)) &&
+          (i_full_wait || (forced_r[entry] && i_force_pad));
     end
   end
 
@@ -272,7 +300,7 @@ module cfl_map_wbt
   // a slot that the pipeline still uses, so stage D's write goes first and
   // stage B waits for the copy's read.
   assign o_st_want = active_r && (read_word_r < (WORD_W + 1)'(WORDS)) &&
-      ({1'b0, buffer_count_r} + {2'b0, read_r} < 3'd2);
+      (int'(buffer_count_r) + int'(read_r) < BUFFER_WORDS);
   assign o_st_read = o_st_want && !(i_d_write && (i_d_slot == o_st_slot));
   assign o_st_slot = slot_r[entry_r];
   assign o_st_word = read_word_r[WORD_W-1:0];
@@ -283,7 +311,7 @@ module cfl_map_wbt
       buffer_r[buffer_head_r][BEAT_W-1:0];
   assign last_beat = beat_r == BEAT_CNT_W'(BEATS - 1);
   assign o_wbk.last = last_beat;
-  assign o_wbk.forced = 1'b0;
+  assign o_wbk.forced = copy_r[entry_r];
   assign o_wbk.segment = seg_r[entry_r];
   assign o_wbk.mslot = META_SLOT_W'(MSLOT_WBT_BASE) + META_SLOT_W'(entry_r);
 
@@ -330,7 +358,8 @@ module cfl_map_wbt
           buffer_head_r <= !buffer_head_r;
         end
       end
-      buffer_count_r <= buffer_count_r + 2'(read_r) - 2'(beat_fire && half_r);
+      buffer_count_r <= buffer_count_r + BUFFER_COUNT_W'(read_r) -
+          BUFFER_COUNT_W'(beat_fire && half_r);
     end
   end
 
@@ -401,6 +430,19 @@ module cfl_map_wbt
     copy_count <= (WBT_W + 1)'(FORCED_COPIES))
   else $error("cfl_map_wbt: %0d forced copies in flight", copy_count);
 
+  // A slot read holds a live entry until it completes
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hold
+    a_hold_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_hold[entry] |-> state_r[entry] != WBT_FREE)
+    else $error("cfl_map_wbt: slot read of free entry %0d", entry);
+  end
+
+  // A dropped force names the entry of its own segment
+  a_force_drop_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force_drop |-> o_hit)
+  else $error("cfl_map_wbt: force dropped without a writeback of its segment");
+
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_release_valid |-> state_r[i_release_index] == WBT_DONE)
@@ -413,7 +455,7 @@ module cfl_map_wbt
   else $error("cfl_map_wbt: stream queue overflow");
 
   a_buffer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_count_r <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buffer_count_r) <= BUFFER_WORDS)
   else $error("cfl_map_wbt: stream buffer overflow");
 
   // Pad requests hold until taken
