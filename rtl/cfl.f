@@ -20,6 +20,7 @@ rtl/cfl_map.sv
 rtl/cfl_alloc_mout.sv
 rtl/cfl_alloc_p2l.sv
 rtl/cfl_alloc_prog.sv
+rtl/cfl_alloc_count.sv
 rtl/cfl_alloc_sb.sv
 rtl/cfl_alloc_stream.sv
 rtl/cfl_alloc_wbuf.sv

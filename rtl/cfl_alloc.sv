@@ -98,6 +98,12 @@ module cfl_alloc
     output logic                       o_vcount_valid,
     output logic        [    SB_W-1:0] o_vcount_sb,
     output logic        [VCOUNT_W-1:0] o_vcount,
+    input  logic                       i_vquery_valid,
+    output logic                       o_vquery_ready,
+    input  logic        [    SB_W-1:0] i_vquery_sb,
+    output logic                       o_vanswer_valid,
+    output logic        [    SB_W-1:0] o_vanswer_sb,
+    output logic        [VCOUNT_W-1:0] o_vanswer_count,
     output logic        [         5:0] o_credit_add,
     output logic        [         1:0] o_credit_sub,
     input  logic                       i_reloc_valid,
@@ -261,6 +267,7 @@ module cfl_alloc
   logic [5:0] credit_add_r;
   logic [1:0] credit_sub_r;
   logic [SB_W-1:0] closing_sb;
+  logic [$clog2(SUPERBLOCKS)-1:0] sweep_index;
 
   assign o_sweep_done = active;
 
@@ -736,14 +743,7 @@ module cfl_alloc
       .o_sb_closed_valid (o_sb_closed_valid),
       .o_sb_closed_sb    (o_sb_closed_sb),
       .o_sb_closed_ecount(o_sb_closed_ecount),
-      .i_vdelta_valid    (i_vdelta_valid),
-      .o_vdelta_ready    (o_vdelta_ready),
-      .i_vdelta          (i_vdelta),
-      .i_clear_valid     (i_clear_count_valid),
-      .i_clear_sb        (i_clear_count_sb),
-      .o_vcount_valid    (o_vcount_valid),
-      .o_vcount_sb       (o_vcount_sb),
-      .o_vcount          (o_vcount),
+      .o_sweep_index     (sweep_index),
       .o_erase_valid     (o_erase_valid),
       .i_erase_ready     (i_erase_ready),
       .o_erase           (o_erase),
@@ -752,6 +752,35 @@ module cfl_alloc
       .o_evt_erase       (o_evt_erase),
       .o_evt_erase_fail  (o_evt_erase_fail),
       .o_evt_retired     (o_evt_retired)
+  );
+
+  // Valid counts
+  cfl_alloc_count #(
+      .DIES       (DIES),
+      .PLANES     (PLANES),
+      .PAGES      (PAGES),
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sweep        (!active),
+      .i_sweep_index  (sweep_index),
+      .i_vdelta_valid (i_vdelta_valid),
+      .o_vdelta_ready (o_vdelta_ready),
+      .i_vdelta       (i_vdelta),
+      .i_clear_valid  (i_clear_count_valid),
+      .i_clear_sb     (i_clear_count_sb),
+      .o_vcount_valid (o_vcount_valid),
+      .o_vcount_sb    (o_vcount_sb),
+      .o_vcount       (o_vcount),
+      .i_vquery_valid (i_vquery_valid),
+      .o_vquery_ready (o_vquery_ready),
+      .i_vquery_sb    (i_vquery_sb),
+      .o_vanswer_valid(o_vanswer_valid),
+      .o_vanswer_sb   (o_vanswer_sb),
+      .o_vanswer_count(o_vanswer_count),
+      .i_release_take (i_release_valid && o_release_ready),
+      .i_release_sb   (i_release.sb)
   );
 
 `ifndef SYNTHESIS

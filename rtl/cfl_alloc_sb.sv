@@ -40,15 +40,8 @@ module cfl_alloc_sb
     output logic [    SB_W-1:0] o_sb_closed_sb,
     output logic [ECOUNT_W-1:0] o_sb_closed_ecount,
 
-    // Valid counts
-    input  logic                   i_vdelta_valid,
-    output logic                   o_vdelta_ready,
-    input  vdelta_t                i_vdelta,
-    input  logic                   i_clear_valid,
-    input  logic    [    SB_W-1:0] i_clear_sb,
-    output logic                   o_vcount_valid,
-    output logic    [    SB_W-1:0] o_vcount_sb,
-    output logic    [VCOUNT_W-1:0] o_vcount,
+    // Sweep for the count RAM
+    output logic [$clog2(SUPERBLOCKS)-1:0] o_sweep_index,
 
     // Erases
     output logic        o_erase_valid,
@@ -68,8 +61,6 @@ module cfl_alloc_sb
   localparam int DIE_COUNT_W = DIE_W + 1;
   localparam int STAGES = 2;
   localparam int HOST_STREAM = 0;
-  localparam int CLEAR_DEPTH = 2;
-  localparam int CLEAR_PTR_W = $clog2(CLEAR_DEPTH) + 1;
 
   // Read-only threshold, from the data units of one superblock
   localparam longint UNITS = longint'(PAGES) * DIES * PLANES * UNITS_PER_PAGE;
@@ -77,7 +68,6 @@ module cfl_alloc_sb
   localparam longint NEEDED_UNITS = longint'(USER_LBAS) + longint'(SEGMENTS) * MAP_PAGE_UNITS;
   localparam longint NEEDED_SB = (NEEDED_UNITS + DATA_UNITS - 1) / DATA_UNITS;
   localparam logic [11:0] READ_ONLY_BASE = 12'(NEEDED_SB + longint'(STREAMS_USED) + 1);
-  localparam logic [VCOUNT_W-1:0] VCOUNT_LIMIT = VCOUNT_W'(DATA_UNITS);
 
   // Sweep
   logic sweep_r;
@@ -148,49 +138,6 @@ module cfl_alloc_sb
   logic [SB_W-1:0] closed_out_sb_r;
   logic [ECOUNT_W-1:0] closed_ecount_r;
 
-  // Valid counts
-  logic dec_pending_r;
-  logic inc_pending_r;
-  logic [SB_W-1:0] dec_sb_r;
-  logic [SB_W-1:0] inc_sb_r;
-  logic [AMOUNT_W-1:0] amount_r;
-  logic zero_pending_r;
-  logic [SB_W-1:0] zero_sb_r;
-  logic [SB_W-1:0] clear_sb_r[CLEAR_DEPTH];
-  logic [CLEAR_PTR_W-1:0] clear_wr_r;
-  logic [CLEAR_PTR_W-1:0] clear_rd_r;
-  logic clear_waiting;
-  logic take_slot;
-  logic clear_take;
-  logic vdelta_take;
-  logic change_valid;
-  logic change_inc;
-  logic change_zero;
-  logic [SB_W-1:0] change_sb;
-  logic fetch_valid_r;
-  logic fetch_inc_r;
-  logic fetch_zero_r;
-  logic [SB_W-1:0] fetch_sb_r;
-  logic [AMOUNT_W-1:0] fetch_amount_r;
-  logic update_valid_r;
-  logic update_inc_r;
-  logic update_zero_r;
-  logic [SB_W-1:0] update_sb_r;
-  logic [AMOUNT_W-1:0] update_amount_r;
-  logic [VCOUNT_W-1:0] update_read_r;
-  logic [VCOUNT_W-1:0] vcount_rdata;
-  logic [VCOUNT_W-1:0] vcount_base;
-  logic [VCOUNT_W-1:0] vcount_value;
-  logic last_valid_r;
-  logic [SB_W-1:0] last_sb_r;
-  logic [VCOUNT_W-1:0] last_value_r;
-  logic older_valid_r;
-  logic [SB_W-1:0] older_sb_r;
-  logic [VCOUNT_W-1:0] older_value_r;
-  logic vcount_valid_r;
-  logic [SB_W-1:0] vcount_sb_r;
-  logic [VCOUNT_W-1:0] vcount_r;
-
   // Status and events
   logic [10:0] retired_r;
   logic read_only_r;
@@ -200,6 +147,7 @@ module cfl_alloc_sb
   logic evt_retired_r;
 
   assign o_sweep_done = !sweep_r;
+  assign o_sweep_index = sweep_index_r;
 
   // Fill the pool in the sweep, then take back released superblocks. A
   // release waits a cycle when an erase failure retires a superblock, so
@@ -377,111 +325,13 @@ module cfl_alloc_sb
   assign o_sb_closed_sb     = closed_out_sb_r;
   assign o_sb_closed_ecount = closed_ecount_r;
 
-  // Split a valid-count change into its decrement and increment. A cleared
-  // count has no ready, so it waits in a short queue and goes ahead of the
-  // next change. At most one change is pending when another is taken, and it
-  // is applied in that cycle.
-  assign clear_waiting      = clear_rd_r != clear_wr_r;
-  assign take_slot          = !sweep_r && !(dec_pending_r && inc_pending_r);
-  assign clear_take         = take_slot && clear_waiting;
-  assign o_vdelta_ready     = take_slot && !clear_waiting;
-  assign vdelta_take        = i_vdelta_valid && o_vdelta_ready;
-  assign change_valid       = dec_pending_r || inc_pending_r || zero_pending_r;
-  assign change_inc         = !dec_pending_r && inc_pending_r;
-  assign change_zero        = !dec_pending_r && !inc_pending_r;
-  always_comb begin
-    change_sb = zero_sb_r;
-    if (dec_pending_r) begin
-      change_sb = dec_sb_r;
-    end else if (inc_pending_r) begin
-      change_sb = inc_sb_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_clear_valid) begin
-      clear_sb_r[clear_wr_r[CLEAR_PTR_W-2:0]] <= i_clear_sb;
-    end
-    if (clear_take) begin
-      zero_sb_r <= clear_sb_r[clear_rd_r[CLEAR_PTR_W-2:0]];
-    end
-    if (vdelta_take) begin
-      dec_sb_r <= i_vdelta.dec_sb;
-      inc_sb_r <= i_vdelta.inc_sb;
-      amount_r <= i_vdelta.amount;
-    end
-    if (change_valid) begin
-      fetch_inc_r    <= change_inc;
-      fetch_zero_r   <= change_zero;
-      fetch_sb_r     <= change_sb;
-      fetch_amount_r <= amount_r;
-    end
-    if (fetch_valid_r) begin
-      update_inc_r    <= fetch_inc_r;
-      update_zero_r   <= fetch_zero_r;
-      update_sb_r     <= fetch_sb_r;
-      update_amount_r <= fetch_amount_r;
-      update_read_r   <= vcount_rdata;
-    end
-  end
-
-  // Read, modify and write one count per cycle. The read data is registered
-  // before the add, so the two writes that follow a read are forwarded.
-  cfl_ram_1r1w #(
-      .DEPTH(SUPERBLOCKS),
-      .WIDTH(VCOUNT_W)
-  ) u_vcount_ram (
-      .i_clk  (i_clk),
-      .i_re   (change_valid),
-      .i_raddr(change_sb[SB_AW-1:0]),
-      .o_rdata(vcount_rdata),
-      .i_we   (sweep_r || update_valid_r),
-      .i_waddr(sweep_r ? sweep_index_r : update_sb_r[SB_AW-1:0]),
-      .i_wdata(sweep_r ? '0 : vcount_value)
-  );
-
-  always_comb begin
-    vcount_base = update_read_r;
-    if (older_valid_r && (older_sb_r == update_sb_r)) begin
-      vcount_base = older_value_r;
-    end
-    if (last_valid_r && (last_sb_r == update_sb_r)) begin
-      vcount_base = last_value_r;
-    end
-  end
-
-  always_comb begin
-    if (update_zero_r) begin
-      vcount_value = '0;
-    end else if (update_inc_r) begin
-      vcount_value = vcount_base + VCOUNT_W'(update_amount_r);
-    end else begin
-      vcount_value = vcount_base - VCOUNT_W'(update_amount_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (update_valid_r) begin
-      last_sb_r    <= update_sb_r;
-      last_value_r <= vcount_value;
-      vcount_sb_r  <= update_sb_r;
-      vcount_r     <= vcount_value;
-    end
-    older_sb_r    <= last_sb_r;
-    older_value_r <= last_value_r;
-  end
-
-  assign o_vcount_valid = vcount_valid_r;
-  assign o_vcount_sb = vcount_sb_r;
-  assign o_vcount = vcount_r;
-
   // Status outputs
-  assign o_free_count = free_count_r;
-  assign o_retired_count = retired_r;
-  assign o_read_only = read_only_r;
-  assign o_evt_erase = evt_erase_r;
-  assign o_evt_erase_fail = evt_erase_fail_r;
-  assign o_evt_retired = evt_retired_r;
+  assign o_free_count       = free_count_r;
+  assign o_retired_count    = retired_r;
+  assign o_read_only        = read_only_r;
+  assign o_evt_erase        = evt_erase_r;
+  assign o_evt_erase_fail   = evt_erase_fail_r;
+  assign o_evt_retired      = evt_retired_r;
 
   // Register control state
   always_ff @(posedge i_clk) begin
@@ -501,16 +351,6 @@ module cfl_alloc_sb
       closed_fetch_r   <= 1'b0;
       closed_valid_r   <= 1'b0;
       release_hold_r   <= 1'b0;
-      dec_pending_r    <= 1'b0;
-      inc_pending_r    <= 1'b0;
-      zero_pending_r   <= 1'b0;
-      clear_wr_r       <= '0;
-      clear_rd_r       <= '0;
-      fetch_valid_r    <= 1'b0;
-      update_valid_r   <= 1'b0;
-      last_valid_r     <= 1'b0;
-      older_valid_r    <= 1'b0;
-      vcount_valid_r   <= 1'b0;
       retired_r        <= '0;
       read_only_r      <= 1'b0;
       free_count_r     <= '0;
@@ -571,30 +411,6 @@ module cfl_alloc_sb
         release_hold_r <= 1'b0;
       end
 
-      // Valid-count changes
-      clear_wr_r <= clear_wr_r + CLEAR_PTR_W'(i_clear_valid);
-      clear_rd_r <= clear_rd_r + CLEAR_PTR_W'(clear_take);
-      if (vdelta_take) begin
-        dec_pending_r  <= i_vdelta.dec_valid;
-        inc_pending_r  <= i_vdelta.inc_valid;
-        zero_pending_r <= 1'b0;
-      end else if (clear_take) begin
-        dec_pending_r  <= 1'b0;
-        inc_pending_r  <= 1'b0;
-        zero_pending_r <= 1'b1;
-      end else if (dec_pending_r) begin
-        dec_pending_r <= 1'b0;
-      end else if (inc_pending_r) begin
-        inc_pending_r <= 1'b0;
-      end else begin
-        zero_pending_r <= 1'b0;
-      end
-      fetch_valid_r <= change_valid;
-      update_valid_r <= fetch_valid_r;
-      last_valid_r <= update_valid_r;
-      older_valid_r <= last_valid_r;
-      vcount_valid_r <= update_valid_r;
-
       // Status and events
       retired_r <= retired_r + 11'(erase_retire || (release_apply && release_retire_r));
       read_only_r <= (12'(SUPERBLOCKS) - 12'(retired_r)) < (READ_ONLY_BASE + 12'(i_gc_reserve));
@@ -607,34 +423,6 @@ module cfl_alloc_sb
 
 `ifndef SYNTHESIS
   logic [STAGES-1:0][MAX_DIES-1:0] die_done_r;
-  int shadow_count_r[SUPERBLOCKS];
-  logic [CLEAR_PTR_W-1:0] clear_count;
-
-  assign clear_count = clear_wr_r - clear_rd_r;
-
-  // Follow every count as changes are taken
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < SUPERBLOCKS; i++) begin
-        shadow_count_r[i] <= 0;
-      end
-    end else begin
-      for (int i = 0; i < SUPERBLOCKS; i++) begin
-        int value;
-        value = shadow_count_r[i];
-        if (vdelta_take && i_vdelta.dec_valid && (32'(i_vdelta.dec_sb) == i)) begin
-          value = value - int'(i_vdelta.amount);
-        end
-        if (vdelta_take && i_vdelta.inc_valid && (32'(i_vdelta.inc_sb) == i)) begin
-          value = value + int'(i_vdelta.amount);
-        end
-        if (i_clear_valid && (32'(i_clear_sb) == i)) begin
-          value = 0;
-        end
-        shadow_count_r[i] <= value;
-      end
-    end
-  end
 
   // Track erase results per die, following the stages as they move
   always_ff @(posedge i_clk) begin
@@ -718,48 +506,11 @@ module cfl_alloc_sb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ecount_update_r |-> !(&ecount_r))
   else $error("cfl_alloc_sb: erase count of superblock %0d wraps", ecount_write_sb_r);
 
-  // Valid counts
-  a_vcount_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && !update_inc_r && !update_zero_r |-> vcount_base >= VCOUNT_W'(update_amount_r))
-  else $error("cfl_alloc_sb: valid count of superblock %0d underflows", update_sb_r);
-
-  a_vcount_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && update_inc_r && !update_zero_r |-> vcount_value <= VCOUNT_LIMIT &&
-      vcount_value >= vcount_base)
-  else $error("cfl_alloc_sb: valid count of superblock %0d overflows", update_sb_r);
-
-  a_clear_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(clear_count) <= CLEAR_DEPTH)
-  else $error("cfl_alloc_sb: queue of cleared counts overflows");
-
-  a_one_pending_at_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vdelta_take || clear_take |-> 32'(dec_pending_r) + 32'(inc_pending_r) + 32'(zero_pending_r) <= 1)
-  else $error("cfl_alloc_sb: valid-count change taken over two pending");
-
-  // Released superblocks hold no valid unit
-  a_release_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid && o_release_ready |-> shadow_count_r[i_release.sb[SB_AW-1:0]] == 0)
-  else
-    $error(
-        "cfl_alloc_sb: superblock %0d released with %0d valid units",
-        i_release.sb,
-        shadow_count_r[i_release.sb[SB_AW-1:0]]
-    );
-
   a_release_superblock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid |-> 32'(i_release.sb) < SUPERBLOCKS)
   else $error("cfl_alloc_sb: release of superblock %0d past the pool", i_release.sb);
 
-  a_vdelta_superblocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vdelta_take |-> (!i_vdelta.dec_valid || 32'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
-      (!i_vdelta.inc_valid || 32'(i_vdelta.inc_sb) < SUPERBLOCKS))
-  else $error("cfl_alloc_sb: valid-count change names a superblock past the pool");
 `endif
 
 endmodule

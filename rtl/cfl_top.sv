@@ -222,6 +222,15 @@ module cfl_top
   logic                          vcount_valid;
   logic        [       SB_W-1:0] vcount_sb;
   logic        [   VCOUNT_W-1:0] vcount;
+  logic                          vquery_valid;
+  logic        [       SB_W-1:0] vquery_sb;
+  // Count answers wait for the collector to ask
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          vquery_ready;
+  logic                          vanswer_valid;
+  logic        [       SB_W-1:0] vanswer_sb;
+  logic        [   VCOUNT_W-1:0] vanswer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [            5:0] credit_add;
   logic        [            1:0] credit_sub;
   logic                          gc_hold_host;
@@ -478,6 +487,12 @@ module cfl_top
       .o_vcount_valid      (vcount_valid),
       .o_vcount_sb         (vcount_sb),
       .o_vcount            (vcount),
+      .i_vquery_valid      (vquery_valid),
+      .o_vquery_ready      (vquery_ready),
+      .i_vquery_sb         (vquery_sb),
+      .o_vanswer_valid     (vanswer_valid),
+      .o_vanswer_sb        (vanswer_sb),
+      .o_vanswer_count     (vanswer_count),
       .o_evt_prog_host     (evt_prog_host),
       .o_evt_prog_map      (evt_prog_map),
       .o_evt_prog_summary  (evt_prog_summary),
@@ -504,6 +519,10 @@ module cfl_top
       .i_clear_count_sb    (clear_count_sb),
       .o_evt_prog_gc       (evt_prog_gc)
   );
+
+  // Ask no count query until the collector sends one
+  assign vquery_valid = 1'b0;
+  assign vquery_sb    = '0;
 
   // Flash scheduler
   cfl_fsch #(

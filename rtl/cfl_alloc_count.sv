@@ -1,0 +1,372 @@
+// Valid counts and count queries
+module cfl_alloc_count
+  import cfl_pkg::*;
+#(
+    parameter int DIES = 8,
+    parameter int PLANES = 4,
+    parameter int PAGES = 1152,
+    parameter int SUPERBLOCKS = 1024
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // RAM sweep after reset
+    input logic                           i_sweep,
+    input logic [$clog2(SUPERBLOCKS)-1:0] i_sweep_index,
+
+    // Changes
+    input  logic               i_vdelta_valid,
+    output logic               o_vdelta_ready,
+    input  vdelta_t            i_vdelta,
+    input  logic               i_clear_valid,
+    input  logic    [SB_W-1:0] i_clear_sb,
+
+    // Count after each change
+    output logic                o_vcount_valid,
+    output logic [    SB_W-1:0] o_vcount_sb,
+    output logic [VCOUNT_W-1:0] o_vcount,
+
+    // Count queries
+    input  logic                i_vquery_valid,
+    output logic                o_vquery_ready,
+    input  logic [    SB_W-1:0] i_vquery_sb,
+    output logic                o_vanswer_valid,
+    output logic [    SB_W-1:0] o_vanswer_sb,
+    output logic [VCOUNT_W-1:0] o_vanswer_count,
+
+    // Superblocks released to the pool
+    input logic            i_release_take,
+    input logic [SB_W-1:0] i_release_sb
+);
+
+  localparam int SB_AW = $clog2(SUPERBLOCKS);
+  localparam int CLEAR_DEPTH = 2;
+  localparam int CLEAR_PTR_W = $clog2(CLEAR_DEPTH) + 1;
+  localparam longint UNITS = longint'(PAGES) * DIES * PLANES * UNITS_PER_PAGE;
+  localparam longint DATA_UNITS = UNITS - (UNITS + longint'(SUMMARY_WORDS) - 1) / longint'(SUMMARY_WORDS);
+  localparam logic [VCOUNT_W-1:0] VCOUNT_LIMIT = VCOUNT_W'(DATA_UNITS);
+
+  // One read-modify-write a cycle
+  typedef enum logic [1:0] {
+    CHANGE_DEC   = 2'd0,
+    CHANGE_INC   = 2'd1,
+    CHANGE_ZERO  = 2'd2,
+    CHANGE_QUERY = 2'd3
+  } change_e;
+
+  // Taking changes
+  logic dec_pending_r;
+  logic inc_pending_r;
+  logic other_pending_r;
+  change_e other_op_r;
+  logic [SB_W-1:0] dec_sb_r;
+  logic [SB_W-1:0] inc_sb_r;
+  logic [SB_W-1:0] other_sb_r;
+  logic [AMOUNT_W-1:0] amount_r;
+  logic [SB_W-1:0] clear_sb_r[CLEAR_DEPTH];
+  logic [CLEAR_PTR_W-1:0] clear_wr_r;
+  logic [CLEAR_PTR_W-1:0] clear_rd_r;
+  logic clear_waiting;
+  logic take_slot;
+  logic clear_take;
+  logic query_take;
+  logic vdelta_take;
+
+  // Pipeline
+  logic change_valid;
+  change_e change_op;
+  logic [SB_W-1:0] change_sb;
+  logic fetch_valid_r;
+  change_e fetch_op_r;
+  logic [SB_W-1:0] fetch_sb_r;
+  logic [AMOUNT_W-1:0] fetch_amount_r;
+  logic update_valid_r;
+  change_e update_op_r;
+  logic [SB_W-1:0] update_sb_r;
+  logic [AMOUNT_W-1:0] update_amount_r;
+  logic [VCOUNT_W-1:0] update_read_r;
+  logic [VCOUNT_W-1:0] count_rdata;
+  logic [VCOUNT_W-1:0] count_base;
+  logic [VCOUNT_W-1:0] count_value;
+  logic last_valid_r;
+  logic [SB_W-1:0] last_sb_r;
+  logic [VCOUNT_W-1:0] last_value_r;
+  logic older_valid_r;
+  logic [SB_W-1:0] older_sb_r;
+  logic [VCOUNT_W-1:0] older_value_r;
+
+  // Reports
+  logic report_valid_r;
+  logic report_query_r;
+  logic [SB_W-1:0] report_sb_r;
+  logic [VCOUNT_W-1:0] report_count_r;
+
+  // Take one change, clear or query a cycle. A cleared count has no ready,
+  // so it waits in a short queue and goes first. A query waits for a clear
+  // that arrives in its cycle, so that the clear counts as taken before it.
+  // At most one change is pending when another is taken, and it is applied
+  // in that cycle.
+  assign clear_waiting  = clear_rd_r != clear_wr_r;
+  assign take_slot      = !i_sweep && !(dec_pending_r && inc_pending_r);
+  assign clear_take     = take_slot && clear_waiting;
+  assign o_vquery_ready = take_slot && !clear_waiting && !i_clear_valid;
+  assign query_take     = i_vquery_valid && o_vquery_ready;
+  assign o_vdelta_ready = take_slot && !clear_waiting && !i_vquery_valid;
+  assign vdelta_take    = i_vdelta_valid && o_vdelta_ready;
+
+  // Apply the decrement, then the increment, then a clear or query
+  assign change_valid   = dec_pending_r || inc_pending_r || other_pending_r;
+  always_comb begin
+    change_op = other_op_r;
+    change_sb = other_sb_r;
+    if (dec_pending_r) begin
+      change_op = CHANGE_DEC;
+      change_sb = dec_sb_r;
+    end else if (inc_pending_r) begin
+      change_op = CHANGE_INC;
+      change_sb = inc_sb_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear_valid) begin
+      clear_sb_r[clear_wr_r[CLEAR_PTR_W-2:0]] <= i_clear_sb;
+    end
+    if (clear_take) begin
+      other_op_r <= CHANGE_ZERO;
+      other_sb_r <= clear_sb_r[clear_rd_r[CLEAR_PTR_W-2:0]];
+    end else if (query_take) begin
+      other_op_r <= CHANGE_QUERY;
+      other_sb_r <= i_vquery_sb;
+    end
+    if (vdelta_take) begin
+      dec_sb_r <= i_vdelta.dec_sb;
+      inc_sb_r <= i_vdelta.inc_sb;
+      amount_r <= i_vdelta.amount;
+    end
+    if (change_valid) begin
+      fetch_op_r     <= change_op;
+      fetch_sb_r     <= change_sb;
+      fetch_amount_r <= amount_r;
+    end
+    if (fetch_valid_r) begin
+      update_op_r     <= fetch_op_r;
+      update_sb_r     <= fetch_sb_r;
+      update_amount_r <= fetch_amount_r;
+      update_read_r   <= count_rdata;
+    end
+  end
+
+  // The read data is registered before the add, so the two writes that
+  // follow a read are forwarded
+  cfl_ram_1r1w #(
+      .DEPTH(SUPERBLOCKS),
+      .WIDTH(VCOUNT_W)
+  ) u_count_ram (
+      .i_clk  (i_clk),
+      .i_re   (change_valid),
+      .i_raddr(change_sb[SB_AW-1:0]),
+      .o_rdata(count_rdata),
+      .i_we   (i_sweep || (update_valid_r && (update_op_r != CHANGE_QUERY))),
+      .i_waddr(i_sweep ? i_sweep_index : update_sb_r[SB_AW-1:0]),
+      .i_wdata(i_sweep ? '0 : count_value)
+  );
+
+  always_comb begin
+    count_base = update_read_r;
+    if (older_valid_r && (older_sb_r == update_sb_r)) begin
+      count_base = older_value_r;
+    end
+    if (last_valid_r && (last_sb_r == update_sb_r)) begin
+      count_base = last_value_r;
+    end
+  end
+
+  always_comb begin
+    case (update_op_r)
+      CHANGE_DEC: count_value = count_base - VCOUNT_W'(update_amount_r);
+      CHANGE_INC: count_value = count_base + VCOUNT_W'(update_amount_r);
+      CHANGE_ZERO: count_value = '0;
+      default: count_value = count_base;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update_valid_r) begin
+      last_sb_r      <= update_sb_r;
+      last_value_r   <= count_value;
+      report_query_r <= update_op_r == CHANGE_QUERY;
+      report_sb_r    <= update_sb_r;
+      report_count_r <= count_value;
+    end
+    older_sb_r    <= last_sb_r;
+    older_value_r <= last_value_r;
+  end
+
+  // Answer queries and report changes from the same register, in pipeline order
+  assign o_vcount_valid  = report_valid_r && !report_query_r;
+  assign o_vcount_sb     = report_sb_r;
+  assign o_vcount        = report_count_r;
+  assign o_vanswer_valid = report_valid_r && report_query_r;
+  assign o_vanswer_sb    = report_sb_r;
+  assign o_vanswer_count = report_count_r;
+
+  // Register control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_pending_r   <= 1'b0;
+      inc_pending_r   <= 1'b0;
+      other_pending_r <= 1'b0;
+      clear_wr_r      <= '0;
+      clear_rd_r      <= '0;
+      fetch_valid_r   <= 1'b0;
+      update_valid_r  <= 1'b0;
+      last_valid_r    <= 1'b0;
+      older_valid_r   <= 1'b0;
+      report_valid_r  <= 1'b0;
+    end else begin
+      clear_wr_r <= clear_wr_r + CLEAR_PTR_W'(i_clear_valid);
+      clear_rd_r <= clear_rd_r + CLEAR_PTR_W'(clear_take);
+      if (vdelta_take) begin
+        dec_pending_r   <= i_vdelta.dec_valid;
+        inc_pending_r   <= i_vdelta.inc_valid;
+        other_pending_r <= 1'b0;
+      end else if (clear_take || query_take) begin
+        dec_pending_r   <= 1'b0;
+        inc_pending_r   <= 1'b0;
+        other_pending_r <= 1'b1;
+      end else if (dec_pending_r) begin
+        dec_pending_r <= 1'b0;
+      end else if (inc_pending_r) begin
+        inc_pending_r <= 1'b0;
+      end else begin
+        other_pending_r <= 1'b0;
+      end
+      fetch_valid_r  <= change_valid;
+      update_valid_r <= fetch_valid_r;
+      last_valid_r   <= update_valid_r;
+      older_valid_r  <= last_valid_r;
+      report_valid_r <= update_valid_r;
+    end
+  end
+
+`ifndef SYNTHESIS
+  localparam int EXPECT_DEPTH = 8;
+  localparam int EXPECT_PTR_W = $clog2(EXPECT_DEPTH) + 1;
+
+  int shadow_count_r[SUPERBLOCKS];
+  int expect_count_r[EXPECT_DEPTH];
+  logic [SB_W-1:0] expect_sb_r[EXPECT_DEPTH];
+  logic [EXPECT_PTR_W-1:0] expect_wr_r;
+  logic [EXPECT_PTR_W-1:0] expect_rd_r;
+  logic [EXPECT_PTR_W-1:0] expect_count;
+  logic [CLEAR_PTR_W-1:0] clear_count;
+
+  assign clear_count  = clear_wr_r - clear_rd_r;
+  assign expect_count = expect_wr_r - expect_rd_r;
+
+  // Follow every count as changes are taken, and note what each query must
+  // answer when it is taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < SUPERBLOCKS; i++) begin
+        shadow_count_r[i] <= 0;
+      end
+      expect_wr_r <= '0;
+      expect_rd_r <= '0;
+    end else begin
+      for (int i = 0; i < SUPERBLOCKS; i++) begin
+        int value;
+        value = shadow_count_r[i];
+        if (vdelta_take && i_vdelta.dec_valid && (32'(i_vdelta.dec_sb) == i)) begin
+          value = value - int'(i_vdelta.amount);
+        end
+        if (vdelta_take && i_vdelta.inc_valid && (32'(i_vdelta.inc_sb) == i)) begin
+          value = value + int'(i_vdelta.amount);
+        end
+        if (i_clear_valid && (32'(i_clear_sb) == i)) begin
+          value = 0;
+        end
+        shadow_count_r[i] <= value;
+      end
+      if (query_take) begin
+        expect_sb_r[expect_wr_r[EXPECT_PTR_W-2:0]] <= i_vquery_sb;
+        expect_count_r[expect_wr_r[EXPECT_PTR_W-2:0]] <= shadow_count_r[i_vquery_sb[SB_AW-1:0]];
+        expect_wr_r <= expect_wr_r + 1'b1;
+      end
+      if (o_vanswer_valid) begin
+        expect_rd_r <= expect_rd_r + 1'b1;
+      end
+    end
+  end
+
+  // Queries
+  a_answer_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_vanswer_valid |-> expect_count != '0 &&
+      o_vanswer_sb == expect_sb_r[expect_rd_r[EXPECT_PTR_W-2:0]] &&
+      32'(o_vanswer_count) == expect_count_r[expect_rd_r[EXPECT_PTR_W-2:0]])
+  else
+    $error(
+        "cfl_alloc_count: query of superblock %0d answered %0d, not the count after the changes taken before it",
+        o_vanswer_sb,
+        o_vanswer_count
+    );
+
+  a_expect_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(expect_count) <= EXPECT_DEPTH)
+  else $error("cfl_alloc_count: too many queries in flight");
+
+  a_query_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vquery_valid && !o_vquery_ready |=> i_vquery_valid && $stable(
+      i_vquery_sb
+  ))
+  else $error("cfl_alloc_count: query changed before it was taken");
+
+  a_query_superblock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_vquery_valid |-> 32'(i_vquery_sb) < SUPERBLOCKS)
+  else $error("cfl_alloc_count: query of superblock %0d past the pool", i_vquery_sb);
+
+  // Changes
+  a_count_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_valid_r && update_op_r == CHANGE_DEC |-> count_base >= VCOUNT_W'(update_amount_r))
+  else $error("cfl_alloc_count: valid count of superblock %0d underflows", update_sb_r);
+
+  a_count_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_valid_r && update_op_r == CHANGE_INC |-> count_value <= VCOUNT_LIMIT &&
+      count_value >= count_base)
+  else $error("cfl_alloc_count: valid count of superblock %0d overflows", update_sb_r);
+
+  a_clear_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(clear_count) <= CLEAR_DEPTH)
+  else $error("cfl_alloc_count: queue of cleared counts overflows");
+
+  a_one_pending_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vdelta_take || clear_take || query_take |->
+      32'(dec_pending_r) + 32'(inc_pending_r) + 32'(other_pending_r) <= 1)
+  else $error("cfl_alloc_count: change taken over two pending");
+
+  a_vdelta_superblocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vdelta_take |-> (!i_vdelta.dec_valid || 32'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
+      (!i_vdelta.inc_valid || 32'(i_vdelta.inc_sb) < SUPERBLOCKS))
+  else $error("cfl_alloc_count: valid-count change names a superblock past the pool");
+
+  // Released superblocks hold no valid unit
+  a_release_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_take |-> shadow_count_r[i_release_sb[SB_AW-1:0]] == 0)
+  else
+    $error(
+        "cfl_alloc_count: superblock %0d released with %0d valid units",
+        i_release_sb,
+        shadow_count_r[i_release_sb[SB_AW-1:0]]
+    );
+`endif
+
+endmodule
