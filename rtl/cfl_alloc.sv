@@ -756,10 +756,11 @@ module cfl_alloc
 
   // Valid counts
   cfl_alloc_count #(
-      .DIES       (DIES),
-      .PLANES     (PLANES),
-      .PAGES      (PAGES),
-      .SUPERBLOCKS(SUPERBLOCKS)
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
   ) u_count (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

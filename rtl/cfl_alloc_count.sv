@@ -1,11 +1,12 @@
-// Valid counts and count queries
+// Valid and map page counts, and count queries
 module cfl_alloc_count
   import cfl_pkg::*;
 #(
     parameter int DIES = 8,
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
-    parameter int SUPERBLOCKS = 1024
+    parameter int SUPERBLOCKS = 1024,
+    parameter int MAP_PAGE_UNITS = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,6 +46,13 @@ module cfl_alloc_count
   localparam longint UNITS = longint'(PAGES) * DIES * PLANES * UNITS_PER_PAGE;
   localparam longint DATA_UNITS = UNITS - (UNITS + longint'(SUMMARY_WORDS) - 1) / longint'(SUMMARY_WORDS);
   localparam logic [VCOUNT_W-1:0] VCOUNT_LIMIT = VCOUNT_W'(DATA_UNITS);
+  localparam int MPAGE_W = $clog2(DATA_UNITS / longint'(MAP_PAGE_UNITS) + 1);
+
+  // Both counts of one superblock, in one RAM word
+  typedef struct packed {
+    logic [MPAGE_W-1:0]  map_pages;
+    logic [VCOUNT_W-1:0] valid;
+  } count_word_t;
 
   // One read-modify-write a cycle
   typedef enum logic [1:0] {
@@ -63,6 +71,7 @@ module cfl_alloc_count
   logic [SB_W-1:0] inc_sb_r;
   logic [SB_W-1:0] other_sb_r;
   logic [AMOUNT_W-1:0] amount_r;
+  logic map_r;
   logic [SB_W-1:0] clear_sb_r[CLEAR_DEPTH];
   logic [CLEAR_PTR_W-1:0] clear_wr_r;
   logic [CLEAR_PTR_W-1:0] clear_rd_r;
@@ -80,22 +89,25 @@ module cfl_alloc_count
   change_e fetch_op_r;
   logic [SB_W-1:0] fetch_sb_r;
   logic [AMOUNT_W-1:0] fetch_amount_r;
+  logic fetch_map_r;
   logic update_valid_r;
   change_e update_op_r;
   logic [SB_W-1:0] update_sb_r;
   logic [AMOUNT_W-1:0] update_amount_r;
-  logic [VCOUNT_W-1:0] update_read_r;
-  logic [VCOUNT_W-1:0] count_rdata;
-  logic [VCOUNT_W-1:0] count_base;
-  logic [VCOUNT_W-1:0] count_value;
+  logic update_map_r;
+  count_word_t update_read_r;
+  count_word_t count_rdata;
+  count_word_t count_base;
+  count_word_t count_value;
   logic last_valid_r;
   logic [SB_W-1:0] last_sb_r;
-  logic [VCOUNT_W-1:0] last_value_r;
+  count_word_t last_value_r;
   logic older_valid_r;
   logic [SB_W-1:0] older_sb_r;
-  logic [VCOUNT_W-1:0] older_value_r;
+  count_word_t older_value_r;
 
   // Reports
+  logic last_query_r;
   logic report_valid_r;
   logic report_query_r;
   logic [SB_W-1:0] report_sb_r;
@@ -143,16 +155,19 @@ module cfl_alloc_count
       dec_sb_r <= i_vdelta.dec_sb;
       inc_sb_r <= i_vdelta.inc_sb;
       amount_r <= i_vdelta.amount;
+      map_r    <= i_vdelta.map_page;
     end
     if (change_valid) begin
       fetch_op_r     <= change_op;
       fetch_sb_r     <= change_sb;
       fetch_amount_r <= amount_r;
+      fetch_map_r    <= map_r;
     end
     if (fetch_valid_r) begin
       update_op_r     <= fetch_op_r;
       update_sb_r     <= fetch_sb_r;
       update_amount_r <= fetch_amount_r;
+      update_map_r    <= fetch_map_r;
       update_read_r   <= count_rdata;
     end
   end
@@ -161,7 +176,7 @@ module cfl_alloc_count
   // follow a read are forwarded
   cfl_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
-      .WIDTH(VCOUNT_W)
+      .WIDTH($bits(count_word_t))
   ) u_count_ram (
       .i_clk  (i_clk),
       .i_re   (change_valid),
@@ -182,10 +197,24 @@ module cfl_alloc_count
     end
   end
 
+  // A map page change moves one page and ignores the amount
   always_comb begin
+    count_value = count_base;
     case (update_op_r)
-      CHANGE_DEC: count_value = count_base - VCOUNT_W'(update_amount_r);
-      CHANGE_INC: count_value = count_base + VCOUNT_W'(update_amount_r);
+      CHANGE_DEC: begin
+        if (update_map_r) begin
+          count_value.map_pages = count_base.map_pages - 1'b1;
+        end else begin
+          count_value.valid = count_base.valid - VCOUNT_W'(update_amount_r);
+        end
+      end
+      CHANGE_INC: begin
+        if (update_map_r) begin
+          count_value.map_pages = count_base.map_pages + 1'b1;
+        end else begin
+          count_value.valid = count_base.valid + VCOUNT_W'(update_amount_r);
+        end
+      end
       CHANGE_ZERO: count_value = '0;
       default: count_value = count_base;
     endcase
@@ -193,17 +222,22 @@ module cfl_alloc_count
 
   always_ff @(posedge i_clk) begin
     if (update_valid_r) begin
-      last_sb_r      <= update_sb_r;
-      last_value_r   <= count_value;
-      report_query_r <= update_op_r == CHANGE_QUERY;
-      report_sb_r    <= update_sb_r;
-      report_count_r <= count_value;
+      last_sb_r    <= update_sb_r;
+      last_value_r <= count_value;
+      last_query_r <= update_op_r == CHANGE_QUERY;
+    end
+    if (last_valid_r) begin
+      report_query_r <= last_query_r;
+      report_sb_r <= last_sb_r;
+      report_count_r <= last_value_r.valid +
+          VCOUNT_W'(32'(last_value_r.map_pages) * MAP_PAGE_UNITS);
     end
     older_sb_r    <= last_sb_r;
     older_value_r <= last_value_r;
   end
 
-  // Answer queries and report changes from the same register, in pipeline order
+  // Report V, the valid count plus the units of the map pages, for changes
+  // and queries alike and in pipeline order
   assign o_vcount_valid  = report_valid_r && !report_query_r;
   assign o_vcount_sb     = report_sb_r;
   assign o_vcount        = report_count_r;
@@ -246,7 +280,7 @@ module cfl_alloc_count
       update_valid_r <= fetch_valid_r;
       last_valid_r   <= update_valid_r;
       older_valid_r  <= last_valid_r;
-      report_valid_r <= update_valid_r;
+      report_valid_r <= last_valid_r;
     end
   end
 
@@ -254,7 +288,8 @@ module cfl_alloc_count
   localparam int EXPECT_DEPTH = 8;
   localparam int EXPECT_PTR_W = $clog2(EXPECT_DEPTH) + 1;
 
-  int shadow_count_r[SUPERBLOCKS];
+  int shadow_valid_r[SUPERBLOCKS];
+  int shadow_map_r[SUPERBLOCKS];
   int expect_count_r[EXPECT_DEPTH];
   logic [SB_W-1:0] expect_sb_r[EXPECT_DEPTH];
   logic [EXPECT_PTR_W-1:0] expect_wr_r;
@@ -262,7 +297,11 @@ module cfl_alloc_count
   logic [EXPECT_PTR_W-1:0] expect_count;
   logic [CLEAR_PTR_W-1:0] clear_count;
 
-  assign clear_count  = clear_wr_r - clear_rd_r;
+  assign clear_count = clear_wr_r - clear_rd_r;
+
+  function automatic int shadow_v(input logic [SB_AW-1:0] sb);
+    shadow_v = shadow_valid_r[sb] + MAP_PAGE_UNITS * shadow_map_r[sb];
+  endfunction
   assign expect_count = expect_wr_r - expect_rd_r;
 
   // Follow every count as changes are taken, and note what each query must
@@ -270,28 +309,37 @@ module cfl_alloc_count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < SUPERBLOCKS; i++) begin
-        shadow_count_r[i] <= 0;
+        shadow_valid_r[i] <= 0;
+        shadow_map_r[i]   <= 0;
       end
       expect_wr_r <= '0;
       expect_rd_r <= '0;
     end else begin
       for (int i = 0; i < SUPERBLOCKS; i++) begin
-        int value;
-        value = shadow_count_r[i];
+        int valid;
+        int pages;
+        int step;
+        valid = shadow_valid_r[i];
+        pages = shadow_map_r[i];
+        step  = i_vdelta.map_page ? 0 : int'(i_vdelta.amount);
         if (vdelta_take && i_vdelta.dec_valid && (32'(i_vdelta.dec_sb) == i)) begin
-          value = value - int'(i_vdelta.amount);
+          valid = valid - step;
+          pages = pages - int'(i_vdelta.map_page);
         end
         if (vdelta_take && i_vdelta.inc_valid && (32'(i_vdelta.inc_sb) == i)) begin
-          value = value + int'(i_vdelta.amount);
+          valid = valid + step;
+          pages = pages + int'(i_vdelta.map_page);
         end
         if (i_clear_valid && (32'(i_clear_sb) == i)) begin
-          value = 0;
+          valid = 0;
+          pages = 0;
         end
-        shadow_count_r[i] <= value;
+        shadow_valid_r[i] <= valid;
+        shadow_map_r[i]   <= pages;
       end
       if (query_take) begin
         expect_sb_r[expect_wr_r[EXPECT_PTR_W-2:0]] <= i_vquery_sb;
-        expect_count_r[expect_wr_r[EXPECT_PTR_W-2:0]] <= shadow_count_r[i_vquery_sb[SB_AW-1:0]];
+        expect_count_r[expect_wr_r[EXPECT_PTR_W-2:0]] <= shadow_v(i_vquery_sb[SB_AW-1:0]);
         expect_wr_r <= expect_wr_r + 1'b1;
       end
       if (o_vanswer_valid) begin
@@ -332,14 +380,22 @@ module cfl_alloc_count
   // Changes
   a_count_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && update_op_r == CHANGE_DEC |-> count_base >= VCOUNT_W'(update_amount_r))
-  else $error("cfl_alloc_count: valid count of superblock %0d underflows", update_sb_r);
+      update_valid_r && update_op_r == CHANGE_DEC |->
+      (update_map_r ? (count_base.map_pages != '0) :
+      (count_base.valid >= VCOUNT_W'(update_amount_r))))
+  else $error("cfl_alloc_count: a count of superblock %0d underflows", update_sb_r);
 
   a_count_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && update_op_r == CHANGE_INC |-> count_value <= VCOUNT_LIMIT &&
-      count_value >= count_base)
-  else $error("cfl_alloc_count: valid count of superblock %0d overflows", update_sb_r);
+      update_valid_r && update_op_r == CHANGE_INC |->
+      32'(count_value.valid) + 32'(count_value.map_pages) * MAP_PAGE_UNITS <= 32'(VCOUNT_LIMIT) &&
+      count_value.valid >= count_base.valid && count_value.map_pages >= count_base.map_pages)
+  else $error("cfl_alloc_count: a count of superblock %0d overflows", update_sb_r);
+
+  a_map_page_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      vdelta_take && i_vdelta.map_page |-> i_vdelta.amount == AMOUNT_W'(1))
+  else $error("cfl_alloc_count: map page change of amount %0d", i_vdelta.amount);
 
   a_clear_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(clear_count) <= CLEAR_DEPTH)
@@ -359,13 +415,15 @@ module cfl_alloc_count
 
   // Released superblocks hold no valid unit
   a_release_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_take |-> shadow_count_r[i_release_sb[SB_AW-1:0]] == 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_take |-> shadow_v(
+      i_release_sb[SB_AW-1:0]
+  ) == 0)
   else
     $error(
-        "cfl_alloc_count: superblock %0d released with %0d valid units",
+        "cfl_alloc_count: superblock %0d released with %0d valid units and %0d map pages",
         i_release_sb,
-        shadow_count_r[i_release_sb[SB_AW-1:0]]
+        shadow_valid_r[i_release_sb[SB_AW-1:0]],
+        shadow_map_r[i_release_sb[SB_AW-1:0]]
     );
 `endif
 

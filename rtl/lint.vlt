@@ -7,4 +7,3 @@ lint_off -rule UNUSEDPARAM -file "*/cfl*_pkg.sv"
 
 // The allocator does not count forced writebacks or map pages apart yet.
 lint_off -rule UNUSEDSIGNAL -file "*/cfl_alloc_mout.sv" -match "*i_wbk*"
-lint_off -rule UNUSEDSIGNAL -file "*/cfl_alloc_count.sv" -match "*i_vdelta*"
