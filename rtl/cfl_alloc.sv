@@ -129,10 +129,12 @@ module cfl_alloc
     output logic       o_evt_retired
 );
 
-  localparam int STREAMS_USED = COLD_STREAM_EN ? 3 : 2;
+  localparam int STREAMS_USED = COLD_STREAM_EN ? 4 : 3;
   localparam int HOST_STREAM = 0;
   localparam int GC_STREAM = 1;
-  localparam int COLD_STREAM = STREAMS_USED - 1;
+  localparam int COLD_STREAM = COLD_STREAM_EN ? 2 : GC_STREAM;
+  localparam int MAP_STREAM = STREAMS_USED - 1;
+  localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(3);
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int DG_UNITS = PLANES * UNITS_PER_PAGE;
@@ -162,7 +164,7 @@ module cfl_alloc
   logic [GC_PEND_W-1:0] placed_tag_r;
   ppa_t placed_ppa_r;
 
-  // Only the host stream takes entries and only the GC stream takes map
+  // Only the host stream takes entries and only the map stream takes map
   // pages, so parts of these per-stream signals stay unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [STREAMS_USED-1:0] open_req;
@@ -173,11 +175,13 @@ module cfl_alloc
   logic [STREAMS_USED-1:0][4:0] open_data_units;
   logic [STREAMS_USED-1:0] placed;
   logic [STREAMS_USED-1:0] placed_data;
+  logic [STREAMS_USED-1:0] placed_forced;
   logic [STREAMS_USED-1:0] map_ready;
   logic [STREAMS_USED-1:0] map_place_valid;
   logic [STREAMS_USED-1:0][SEG_W-1:0] map_place_segment;
   logic [STREAMS_USED-1:0][META_SLOT_W-1:0] map_place_mslot;
   ppa_t [STREAMS_USED-1:0] map_place_ppa;
+  logic [STREAMS_USED-1:0] map_place_forced;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SB_W-1:0] open_sb;
   logic [STREAMS_USED-1:0] group_valid;
@@ -195,6 +199,7 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] summary_ready;
   logic [STREAMS_USED-1:0][BEAT_W-1:0] summary_data;
   logic [STREAMS_USED-1:0] summary_last;
+  logic [STREAMS_USED-1:0][META_SLOT_W-1:0] summary_mslot;
   logic [STREAMS_USED-1:0] summary_accepted;
   logic [STREAMS_USED-1:0] close_valid;
   logic [STREAMS_USED-1:0][SB_W-1:0] close_sb;
@@ -211,10 +216,12 @@ module cfl_alloc
   logic mout_map_ready;
   logic [SEG_W-1:0] mout_map_segment;
   logic [META_SLOT_W-1:0] mout_map_mslot;
+  logic mout_map_forced;
   logic map_valid;
   logic [SEG_W-1:0] map_segment;
   logic [META_SLOT_W-1:0] map_mslot;
   logic map_pad;
+  logic map_forced;
   logic map_done_valid;
   logic [META_SLOT_W-1:0] map_done_mslot;
   ppa_t map_done_ppa;
@@ -267,6 +274,7 @@ module cfl_alloc
   logic [5:0] credit_add_r;
   logic [1:0] credit_sub_r;
   logic [SB_W-1:0] closing_sb;
+  prog_req_t prog;
   logic [$clog2(SUPERBLOCKS)-1:0] sweep_index;
 
   assign o_sweep_done = active;
@@ -369,10 +377,13 @@ module cfl_alloc
     end
   end
 
-  // Streams: host, GC and, when present, cold
+  // Streams: host, GC, cold when present, and map. The map stream has its
+  // own summary slot.
   for (genvar s = 0; s < STREAMS_USED; s++) begin : g_stream
     localparam bit IS_HOST = s == HOST_STREAM;
-    localparam bit IS_GC = s == GC_STREAM;
+    localparam bit IS_MAP = s == MAP_STREAM;
+    localparam int STREAM_ID = IS_MAP ? int'(MAP_STREAM_ID) : s;
+    localparam int SUMMARY_MSLOT = IS_MAP ? MSLOT_MAP_SUMMARY : MSLOT_SUMMARY_BASE + s;
 
     logic stream_unit_valid;
     logic [WBI_W-1:0] stream_unit_reference;
@@ -387,7 +398,7 @@ module cfl_alloc
         stream_unit_lba       = feed_lba;
         stream_unit_slot      = '{pool: POOL_HOST, index: feed_slot};
       end else begin
-        stream_unit_valid     = i_reloc_valid && (reloc_stream == STREAM_W'(s));
+        stream_unit_valid     = !IS_MAP && i_reloc_valid && (reloc_stream == STREAM_W'(s));
         stream_unit_reference = i_reloc.tag;
         stream_unit_lba       = i_reloc.lba;
         stream_unit_slot      = '{pool: POOL_GC, index: SLOT_IDX_W'(i_reloc.gslot)};
@@ -395,7 +406,8 @@ module cfl_alloc
     end
 
     cfl_alloc_stream #(
-        .STREAM        (s),
+        .STREAM        (STREAM_ID),
+        .SUMMARY_MSLOT (SUMMARY_MSLOT),
         .DIES          (DIES),
         .PLANES        (PLANES),
         .PAGES         (PAGES),
@@ -421,16 +433,19 @@ module cfl_alloc
         .o_open_data_units     (open_data_units[s]),
         .o_placed              (placed[s]),
         .o_placed_data         (placed_data[s]),
-        .i_map_valid           (IS_GC && map_valid),
+        .i_map_valid           (IS_MAP && map_valid),
         .o_map_ready           (map_ready[s]),
         .i_map_segment         (map_segment),
         .i_map_mslot           (map_mslot),
-        .i_map_pad             (IS_GC && map_pad),
+        .i_map_pad             (IS_MAP && map_pad),
+        .i_map_forced          (map_forced),
+        .o_placed_forced       (placed_forced[s]),
         .o_map_place_valid     (map_place_valid[s]),
         .o_map_place_segment   (map_place_segment[s]),
         .o_map_place_mslot     (map_place_mslot[s]),
         .o_map_place_ppa       (map_place_ppa[s]),
-        .i_pad_open_group      (IS_HOST ? pad_open_group : gc_pad_r),
+        .o_map_place_forced    (map_place_forced[s]),
+        .i_pad_open_group      (IS_HOST ? pad_open_group : (!IS_MAP && gc_pad_r)),
         .i_pad_valid           (padp_valid_r),
         .i_pad_sb              (padp_sb_r),
         .i_pad_page            (padp_page_r),
@@ -450,6 +465,7 @@ module cfl_alloc
         .i_summary_ready       (summary_ready[s]),
         .o_summary_data        (summary_data[s]),
         .o_summary_last        (summary_last[s]),
+        .o_summary_mslot       (summary_mslot[s]),
         .i_summary_accepted    (summary_accepted[s]),
         .i_done_valid          (done_valid && (done_stream == STREAM_W'(s))),
         .i_done_tracker        (done_tracker),
@@ -572,6 +588,7 @@ module cfl_alloc
       .o_summary_ready   (summary_ready),
       .i_summary_data    (summary_data),
       .i_summary_last    (summary_last),
+      .i_summary_mslot   (summary_mslot),
       .o_summary_accepted(summary_accepted),
       .o_mout_tvalid     (o_mout_tvalid),
       .i_mout_tready     (i_mout_tready),
@@ -581,7 +598,8 @@ module cfl_alloc
       .o_map_valid       (mout_map_valid),
       .i_map_ready       (mout_map_ready),
       .o_map_segment     (mout_map_segment),
-      .o_map_mslot       (mout_map_mslot)
+      .o_map_mslot       (mout_map_mslot),
+      .o_map_forced      (mout_map_forced)
   );
 
   // Map pages placed again after a failed program go ahead of new ones
@@ -592,18 +610,21 @@ module cfl_alloc
       .o_new_ready      (mout_map_ready),
       .i_new_segment    (mout_map_segment),
       .i_new_mslot      (mout_map_mslot),
+      .i_new_forced     (mout_map_forced),
       .i_redo_valid     (redo_map_valid),
       .i_redo_mslot     (redo_map_mslot),
       .i_redo_last      (redo_map_last),
       .o_map_valid      (map_valid),
-      .i_map_ready      (map_ready[GC_STREAM]),
+      .i_map_ready      (map_ready[MAP_STREAM]),
       .o_map_segment    (map_segment),
       .o_map_mslot      (map_mslot),
       .o_map_pad        (map_pad),
-      .i_place_valid    (map_place_valid[GC_STREAM]),
-      .i_place_segment  (map_place_segment[GC_STREAM]),
-      .i_place_mslot    (map_place_mslot[GC_STREAM]),
-      .i_place_ppa      (map_place_ppa[GC_STREAM]),
+      .o_map_forced     (map_forced),
+      .i_place_valid    (map_place_valid[MAP_STREAM]),
+      .i_place_segment  (map_place_segment[MAP_STREAM]),
+      .i_place_mslot    (map_place_mslot[MAP_STREAM]),
+      .i_place_forced   (map_place_forced[MAP_STREAM]),
+      .i_place_ppa      (map_place_ppa[MAP_STREAM]),
       .i_done_valid     (map_done_valid),
       .i_done_mslot     (map_done_mslot),
       .i_done_ppa       (map_done_ppa),
@@ -612,6 +633,14 @@ module cfl_alloc
       .o_wbk_done_valid (o_wbk_done_valid),
       .o_wbk_done       (o_wbk_done)
   );
+
+  // Number the map stream 3 on its programs, with or without the cold stream
+  always_comb begin
+    o_prog = prog;
+    if (prog.stream == STREAM_W'(MAP_STREAM)) begin
+      o_prog.stream = MAP_STREAM_ID;
+    end
+  end
 
   // Program issue
   cfl_alloc_prog #(
@@ -635,7 +664,7 @@ module cfl_alloc
       .o_group_discard   (group_popped_discard),
       .o_prog_valid      (o_prog_valid),
       .i_prog_ready      (i_prog_ready),
-      .o_prog            (o_prog),
+      .o_prog            (prog),
       .o_record_valid    (record_valid),
       .o_record_discard  (record_discard),
       .o_record_gid      (record_gid),
@@ -850,6 +879,11 @@ module cfl_alloc
   a_credit_sub_relocations :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_sub == 2'(placed_valid_r))
   else $error("cfl_alloc: relocation credit does not match the relocations placed");
+
+  a_forced_in_map_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (placed_forced & ~(STREAMS_USED'(1) << MAP_STREAM)) == '0)
+  else $error("cfl_alloc: forced map page placed outside the map stream");
 `endif
 
 endmodule

@@ -2,7 +2,7 @@
 module cfl_alloc_done
   import cfl_pkg::*;
 #(
-    parameter int STREAMS_USED = 3,
+    parameter int STREAMS_USED = 4,
     parameter int PLANES = 4,
     parameter int MAP_PAGE_UNITS = 4,
     parameter int TRACKERS = 4,

@@ -2,7 +2,7 @@
 module cfl_alloc_mout
   import cfl_pkg::*;
 #(
-    parameter int STREAMS_USED = 3,
+    parameter int STREAMS_USED = 4,
     parameter int SEG_ENTRIES  = 4096
 ) (
     input logic i_clk,
@@ -15,11 +15,12 @@ module cfl_alloc_mout
     input  wbk_beat_t i_wbk,
 
     // Summaries
-    input  logic [STREAMS_USED-1:0]             i_summary_valid,
-    output logic [STREAMS_USED-1:0]             o_summary_ready,
-    input  logic [STREAMS_USED-1:0][BEAT_W-1:0] i_summary_data,
-    input  logic [STREAMS_USED-1:0]             i_summary_last,
-    output logic [STREAMS_USED-1:0]             o_summary_accepted,
+    input  logic [STREAMS_USED-1:0]                  i_summary_valid,
+    output logic [STREAMS_USED-1:0]                  o_summary_ready,
+    input  logic [STREAMS_USED-1:0][     BEAT_W-1:0] i_summary_data,
+    input  logic [STREAMS_USED-1:0]                  i_summary_last,
+    input  logic [STREAMS_USED-1:0][META_SLOT_W-1:0] i_summary_mslot,
+    output logic [STREAMS_USED-1:0]                  o_summary_accepted,
 
     // Metadata out stream
     output logic                   o_mout_tvalid,
@@ -32,7 +33,8 @@ module cfl_alloc_mout
     output logic                   o_map_valid,
     input  logic                   i_map_ready,
     output logic [      SEG_W-1:0] o_map_segment,
-    output logic [META_SLOT_W-1:0] o_map_mslot
+    output logic [META_SLOT_W-1:0] o_map_mslot,
+    output logic                   o_map_forced
 );
 
   localparam int SOURCES = STREAMS_USED + 1;
@@ -49,11 +51,13 @@ module cfl_alloc_mout
     logic [META_SLOT_W-1:0] dest;
     logic [SOURCE_W-1:0]    source;
     logic [SEG_W-1:0]       segment;
+    logic                   forced;
   } out_beat_t;
 
   typedef struct packed {
     logic [SEG_W-1:0]       segment;
     logic [META_SLOT_W-1:0] mslot;
+    logic                   forced;
   } map_entry_t;
 
   // Packet arbitration
@@ -150,15 +154,18 @@ module cfl_alloc_mout
       beat.last    = i_wbk.last;
       beat.dest    = i_wbk.mslot;
       beat.segment = i_wbk.segment;
+      beat.forced  = i_wbk.forced;
     end else begin
       beat.data    = '0;
       beat.last    = 1'b0;
-      beat.dest    = META_SLOT_W'(MSLOT_SUMMARY_BASE + 32'(current));
+      beat.dest    = '0;
       beat.segment = '0;
+      beat.forced  = 1'b0;
       for (int s = 0; s < STREAMS_USED; s++) begin
         if (current == SOURCE_W'(s)) begin
           beat.data = i_summary_data[s];
           beat.last = i_summary_last[s];
+          beat.dest = i_summary_mslot[s];
         end
       end
     end
@@ -193,10 +200,15 @@ module cfl_alloc_mout
   assign o_map_valid = map_count != '0;
   assign o_map_segment = map_mem_r[map_rd_r[MAP_PTR_W-2:0]].segment;
   assign o_map_mslot = map_mem_r[map_rd_r[MAP_PTR_W-2:0]].mslot;
+  assign o_map_forced = map_mem_r[map_rd_r[MAP_PTR_W-2:0]].forced;
 
   always_ff @(posedge i_clk) begin
     if (map_push) begin
-      map_mem_r[map_wr_r[MAP_PTR_W-2:0]] <= '{segment: out_head.segment, mslot: out_head.dest};
+      map_mem_r[map_wr_r[MAP_PTR_W-2:0]] <= '{
+          segment: out_head.segment,
+          mslot: out_head.dest,
+          forced: out_head.forced
+      };
     end
   end
 
@@ -230,12 +242,14 @@ module cfl_alloc_mout
 `ifndef SYNTHESIS
   logic [SEG_W-1:0] packet_segment_r;
   logic [META_SLOT_W-1:0] packet_mslot_r;
+  logic packet_forced_r;
   logic [31:0] packet_beats_r;
 
   always_ff @(posedge i_clk) begin
     if (o_wbk_ready && i_wbk_valid) begin
       packet_segment_r <= i_wbk.segment;
       packet_mslot_r   <= i_wbk.mslot;
+      packet_forced_r  <= i_wbk.forced;
     end
   end
 
@@ -261,8 +275,9 @@ module cfl_alloc_mout
   a_wbk_one_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wbk_ready && i_wbk_valid && lock_r |->
-      i_wbk.segment == packet_segment_r && i_wbk.mslot == packet_mslot_r)
-  else $error("cfl_alloc_mout: writeback changed segment or slot mid-page");
+      i_wbk.segment == packet_segment_r && i_wbk.mslot == packet_mslot_r &&
+      i_wbk.forced == packet_forced_r)
+  else $error("cfl_alloc_mout: writeback changed segment, slot or force mid-page");
 
   a_wbk_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -292,6 +307,8 @@ module cfl_alloc_mout
       o_map_segment
   ) && $stable(
       o_map_mslot
+  ) && $stable(
+      o_map_forced
   ))
   else $error("cfl_alloc_mout: map placement changed before it was taken");
 `endif

@@ -10,23 +10,26 @@ module cfl_alloc_mpage
     output logic                   o_new_ready,
     input  logic [      SEG_W-1:0] i_new_segment,
     input  logic [META_SLOT_W-1:0] i_new_mslot,
+    input  logic                   i_new_forced,
 
     // Map pages of failed programs
     input logic                   i_redo_valid,
     input logic [META_SLOT_W-1:0] i_redo_mslot,
     input logic                   i_redo_last,
 
-    // Map pages to the GC stream
+    // Map pages to the map stream
     output logic                   o_map_valid,
     input  logic                   i_map_ready,
     output logic [      SEG_W-1:0] o_map_segment,
     output logic [META_SLOT_W-1:0] o_map_mslot,
     output logic                   o_map_pad,
+    output logic                   o_map_forced,
 
     // Placed and programmed
     input  logic                         i_place_valid,
     input  logic       [      SEG_W-1:0] i_place_segment,
     input  logic       [META_SLOT_W-1:0] i_place_mslot,
+    input  logic                         i_place_forced,
     input  ppa_t                         i_place_ppa,
     input  logic                         i_done_valid,
     input  logic       [META_SLOT_W-1:0] i_done_mslot,
@@ -44,10 +47,12 @@ module cfl_alloc_mpage
   typedef struct packed {
     logic [SEG_W-1:0]       segment;
     logic [META_SLOT_W-1:0] mslot;
+    logic                   forced;
     logic                   last;
   } redo_entry_t;
 
   logic [SEG_W-1:0] mslot_segment_r[MSLOTS];
+  logic [MSLOTS-1:0] mslot_forced_r;
   redo_entry_t redo_r[REDO_DEPTH];
   logic [REDO_PTR_W-1:0] redo_wr_r;
   logic [REDO_PTR_W-1:0] redo_rd_r;
@@ -65,6 +70,7 @@ module cfl_alloc_mpage
   assign o_map_segment = redo_waiting ? redo_head.segment : i_new_segment;
   assign o_map_mslot = redo_waiting ? redo_head.mslot : i_new_mslot;
   assign o_map_pad = redo_waiting && redo_head.last;
+  assign o_map_forced = redo_waiting ? redo_head.forced : i_new_forced;
   assign o_new_ready = i_map_ready && !redo_waiting;
 
   always_ff @(posedge i_clk) begin
@@ -72,15 +78,18 @@ module cfl_alloc_mpage
       redo_r[redo_wr_r[REDO_PTR_W-2:0]] <= '{
           segment: mslot_segment_r[i_redo_mslot],
           mslot: i_redo_mslot,
+          forced: mslot_forced_r[i_redo_mslot],
           last: i_redo_last
       };
     end
   end
 
-  // Remember the segment of each writeback slot until its program is done
+  // Remember the segment of each writeback slot, and whether GC forced it,
+  // until its program is done
   always_ff @(posedge i_clk) begin
     if (i_place_valid) begin
       mslot_segment_r[i_place_mslot] <= i_place_segment;
+      mslot_forced_r[i_place_mslot]  <= i_place_forced;
     end
   end
 

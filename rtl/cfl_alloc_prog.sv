@@ -2,7 +2,7 @@
 module cfl_alloc_prog
   import cfl_pkg::*;
 #(
-    parameter int STREAMS_USED = 3,
+    parameter int STREAMS_USED = 4,
     parameter int PLANES = 4,
     parameter int TRACKER_W = 2,
     localparam int DG_UNITS = PLANES * UNITS_PER_PAGE

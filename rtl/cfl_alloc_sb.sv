@@ -2,7 +2,7 @@
 module cfl_alloc_sb
   import cfl_pkg::*;
 #(
-    parameter int STREAMS_USED = 3,
+    parameter int STREAMS_USED = 4,
     parameter int DIES = 8,
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
@@ -61,6 +61,7 @@ module cfl_alloc_sb
   localparam int DIE_COUNT_W = DIE_W + 1;
   localparam int STAGES = 2;
   localparam int HOST_STREAM = 0;
+  localparam int MAP_STREAM = STREAMS_USED - 1;
 
   // Read-only threshold, from the data units of one superblock
   localparam longint UNITS = longint'(PAGES) * DIES * PLANES * UNITS_PER_PAGE;
@@ -189,7 +190,9 @@ module cfl_alloc_sb
   assign free_count = 11'(32'(pool_count_r) + 32'(stage_valid_r[0]) + 32'(stage_valid_r[1]) +
       32'(fill_pending_r));
 
-  // Grant the head to GC and cold streams first, then to the host above the reserve
+  // Grant the head to the map stream first, so that a writeback never waits
+  // behind relocations, then to the GC and cold streams, then to the host
+  // above the reserve
   assign head_erased = stage_valid_r[0] && (stage_done_r[0] == DIE_COUNT_W'(DIES)) &&
       !stage_fail_r[0];
   assign host_may_open = free_count > 11'(i_gc_reserve);
@@ -197,14 +200,18 @@ module cfl_alloc_sb
 
   always_comb begin
     o_open_grant = '0;
-    for (int s = STREAMS_USED - 1; s > HOST_STREAM; s--) begin
-      if (head_erased && i_open_req[s]) begin
-        o_open_grant = '0;
-        o_open_grant[s] = 1'b1;
+    if (head_erased && i_open_req[MAP_STREAM]) begin
+      o_open_grant[MAP_STREAM] = 1'b1;
+    end else begin
+      for (int s = MAP_STREAM - 1; s > HOST_STREAM; s--) begin
+        if (head_erased && i_open_req[s]) begin
+          o_open_grant = '0;
+          o_open_grant[s] = 1'b1;
+        end
       end
-    end
-    if (head_erased && host_may_open && i_open_req[HOST_STREAM] && (o_open_grant == '0)) begin
-      o_open_grant[HOST_STREAM] = 1'b1;
+      if (head_erased && host_may_open && i_open_req[HOST_STREAM] && (o_open_grant == '0)) begin
+        o_open_grant[HOST_STREAM] = 1'b1;
+      end
     end
   end
 

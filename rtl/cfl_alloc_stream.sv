@@ -3,6 +3,7 @@ module cfl_alloc_stream
   import cfl_pkg::*;
 #(
     parameter int STREAM = 0,
+    parameter int SUMMARY_MSLOT = 16,
     parameter int DIES = 8,
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
@@ -41,9 +42,12 @@ module cfl_alloc_stream
     input  logic [      SEG_W-1:0] i_map_segment,
     input  logic [META_SLOT_W-1:0] i_map_mslot,
     input  logic                   i_map_pad,
+    input  logic                   i_map_forced,
+    output logic                   o_placed_forced,
     output logic                   o_map_place_valid,
     output logic [      SEG_W-1:0] o_map_place_segment,
     output logic [META_SLOT_W-1:0] o_map_place_mslot,
+    output logic                   o_map_place_forced,
     output ppa_t                   o_map_place_ppa,
 
     // Pad requests
@@ -67,11 +71,12 @@ module cfl_alloc_stream
     input  logic                              i_group_issue,
 
     // Summary stream
-    output logic              o_summary_valid,
-    input  logic              i_summary_ready,
-    output logic [BEAT_W-1:0] o_summary_data,
-    output logic              o_summary_last,
-    input  logic              i_summary_accepted,
+    output logic                   o_summary_valid,
+    input  logic                   i_summary_ready,
+    output logic [     BEAT_W-1:0] o_summary_data,
+    output logic                   o_summary_last,
+    output logic [META_SLOT_W-1:0] o_summary_mslot,
+    input  logic                   i_summary_accepted,
 
     // Program done and CAS bookkeeping
     input logic                 i_done_valid,
@@ -104,8 +109,8 @@ module cfl_alloc_stream
   localparam int OFFSET_W = ($clog2(UNITS) > 10) ? $clog2(UNITS) : 11;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(UNITS - 1);
   localparam int POSITION_W = $clog2(DG_UNITS);
-  localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT =
-      SLOT_IDX_W'((MSLOT_SUMMARY_BASE + STREAM) * UNITS_PER_PAGE);
+  localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT = SLOT_IDX_W'(SUMMARY_MSLOT * UNITS_PER_PAGE);
+  localparam bit MAP_PAGE_WHOLE = MAP_PAGE_UNITS == UNITS_PER_PAGE;
   localparam logic [SLOT_IDX_W-1:0] PAD_SLOT = SLOT_IDX_W'(MSLOT_PAD * UNITS_PER_PAGE);
 
   // Write point
@@ -180,12 +185,14 @@ module cfl_alloc_stream
   logic pad_hit;
   logic pad_ppa_match;
   logic map_active_r;
+  logic map_forced_r;
   logic [UNIT_W-1:0] map_unit_r;
   logic [SEG_W-1:0] map_segment_r;
   logic [META_SLOT_W-1:0] map_mslot_r;
   logic map_place_valid_r;
   logic [SEG_W-1:0] map_place_segment_r;
   logic [META_SLOT_W-1:0] map_place_mslot_r;
+  logic map_place_forced_r;
   ppa_t map_place_ppa_r;
 
   // Trackers
@@ -197,6 +204,10 @@ module cfl_alloc_stream
   logic summary_reading;
   logic summary_wait_r;
   logic summary_busy_r;
+
+  if ((MAP_PAGE_UNITS != 1) && !MAP_PAGE_WHOLE) begin : g_bad_map_page
+    $error("cfl_alloc_stream takes map pages of one unit or of one plane page");
+  end
 
   // Locate the write point
   assign position = POSITION_W'(32'(plane_r) * UNITS_PER_PAGE + 32'(unit_r));
@@ -211,7 +222,7 @@ module cfl_alloc_stream
   // Choose what to place
   assign moving = assembly_full_r && !ready_valid_r;
   assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
-  assign map_needs_pad = (MAP_PAGE_UNITS == 4) && ((unit_r != '0) || plane_page_summary);
+  assign map_needs_pad = MAP_PAGE_WHOLE && ((unit_r != '0) || plane_page_summary);
   assign write_failed = open_r && failed[tracker_r];
   assign live_room = room && !write_failed;
   assign place_summary = live_room && at_summary && !summary_busy_r;
@@ -228,6 +239,8 @@ module cfl_alloc_stream
   assign o_unit_ready = data_slot;
   assign o_placed = place_real;
   assign o_placed_data = place_data;
+  assign o_placed_forced = (place_map_first && i_map_forced) || (place_map_rest && map_forced_r);
+  assign o_summary_mslot = META_SLOT_W'(SUMMARY_MSLOT);
 
   // Stop at once in a superblock marked for retirement. The open die group is
   // completed with void units so that it can be dropped whole, and the void
@@ -370,6 +383,7 @@ module cfl_alloc_stream
       map_mslot_r         <= i_map_mslot;
       map_place_segment_r <= i_map_segment;
       map_place_mslot_r   <= i_map_mslot;
+      map_place_forced_r  <= i_map_forced;
       map_place_ppa_r     <= o_unit_ppa;
     end
   end
@@ -377,6 +391,7 @@ module cfl_alloc_stream
   assign o_map_place_valid   = map_place_valid_r;
   assign o_map_place_segment = map_place_segment_r;
   assign o_map_place_mslot   = map_place_mslot_r;
+  assign o_map_place_forced  = map_place_forced_r;
   assign o_map_place_ppa     = map_place_ppa_r;
 
   // Keep one tracker per superblock until it closes or retires
@@ -458,6 +473,7 @@ module cfl_alloc_stream
       ready_summary_r    <= 1'b0;
       pad_pending_r      <= 1'b0;
       map_active_r       <= 1'b0;
+      map_forced_r       <= 1'b0;
       map_unit_r         <= '0;
       map_place_valid_r  <= 1'b0;
       summary_wait_r     <= 1'b0;
@@ -496,8 +512,9 @@ module cfl_alloc_stream
       // Units 1 to 3 of a map page follow unit 0
       if (place_void || void_close) begin
         map_active_r <= 1'b0;
-      end else if (place_map_first && MAP_PAGE_UNITS == 4) begin
+      end else if (place_map_first && MAP_PAGE_WHOLE) begin
         map_active_r <= 1'b1;
+        map_forced_r <= i_map_forced;
         map_unit_r   <= 2'd1;
       end else if (place_map_rest) begin
         map_unit_r <= map_unit_r + 1'b1;
@@ -571,10 +588,27 @@ module cfl_alloc_stream
       place_void |-> failed[tracker_r] && !place_real)
   else $error("cfl_alloc_stream %0d: void unit in a live superblock", STREAM);
 
+  // Map pages
   a_map_page_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_map_first && MAP_PAGE_UNITS == 4 |-> unit_r == '0 && !plane_page_summary)
+      place_map_first && MAP_PAGE_WHOLE |-> unit_r == '0 && !plane_page_summary)
   else $error("cfl_alloc_stream %0d: map page not aligned to a plane page", STREAM);
+
+  if (MAP_PAGE_WHOLE) begin : g_map_page_rest
+    a_map_page_rest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        place_map_rest |-> unit_r == map_unit_r && unit_r != '0 && !sb_end)
+    else $error("cfl_alloc_stream %0d: map page split across plane pages", STREAM);
+  end else begin : g_map_page_unit
+    a_map_page_unit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !place_map_rest)
+    else $error("cfl_alloc_stream %0d: map page of one unit placed in parts", STREAM);
+  end
+
+  a_map_page_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      map_active_r && !place_map_rest |-> !place_real && !i_open_grant)
+  else $error("cfl_alloc_stream %0d: other unit placed inside a map page", STREAM);
 `endif
 
 endmodule

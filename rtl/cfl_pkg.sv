@@ -54,7 +54,7 @@ package cfl_pkg;
   localparam int SEQ_W = 32;
   localparam int VCOUNT_W = 18;
   localparam int ECOUNT_W = 16;
-  localparam int STREAMS = 3;
+  localparam int STREAMS = 4;
   localparam int STREAM_W = 2;
   localparam int AMOUNT_W = 3;
 
