@@ -490,15 +490,15 @@ module cfl_alloc
     );
   end
 
-  // Count placed units for pacing. Relocations remove credit and every
-  // other unit adds it.
+  // Count placed units for pacing. Relocated data and the units of forced
+  // map pages remove credit, and every other unit adds it.
   always_comb begin
     logic [5:0] add;
     logic [1:0] sub;
     add = '0;
     sub = '0;
     for (int s = 0; s < STREAMS_USED; s++) begin
-      if (s != HOST_STREAM && placed_data[s]) begin
+      if ((s != HOST_STREAM && placed_data[s]) || placed_forced[s]) begin
         sub = sub + 1'b1;
       end else if (placed[s]) begin
         add = add + 1'b1;
@@ -876,8 +876,22 @@ module cfl_alloc
   else $error("cfl_alloc: release changed before it was taken");
 
   // Pacing counts
+  logic [1:0] forced_placed_r;
+  logic [2:0] units_placed_r;
+
+  always_ff @(posedge i_clk) begin
+    forced_placed_r <= 2'($countones(placed_forced));
+    units_placed_r  <= 3'($countones(placed));
+  end
+
+  a_credit_every_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      3'(o_credit_add) + 3'(o_credit_sub) == units_placed_r)
+  else $error("cfl_alloc: placed units and pacing credit disagree");
+
   a_credit_sub_relocations :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_sub == 2'(placed_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_credit_sub == 2'(placed_valid_r) + forced_placed_r)
   else $error("cfl_alloc: relocation credit does not match the relocations placed");
 
   a_forced_in_map_stream :
