@@ -87,35 +87,37 @@ module cfl_alloc
     output logic [META_SLOT_W-1:0] o_mout_tdest,
 
     // GC
-    input  logic                       i_gc_hold_host,
-    input  logic                       i_gc_pad,
-    output logic                       o_sb_closed_valid,
-    output logic        [    SB_W-1:0] o_sb_closed_sb,
-    output logic        [ECOUNT_W-1:0] o_sb_closed_ecount,
-    output logic                       o_sb_retire_valid,
-    output logic        [    SB_W-1:0] o_sb_retire_sb,
-    output logic        [        17:0] o_sb_retire_end,
-    output logic                       o_vcount_valid,
-    output logic        [    SB_W-1:0] o_vcount_sb,
-    output logic        [VCOUNT_W-1:0] o_vcount,
-    input  logic                       i_vquery_valid,
-    output logic                       o_vquery_ready,
-    input  logic        [    SB_W-1:0] i_vquery_sb,
-    output logic                       o_vanswer_valid,
-    output logic        [    SB_W-1:0] o_vanswer_sb,
-    output logic        [VCOUNT_W-1:0] o_vanswer_count,
-    output logic        [         5:0] o_credit_add,
-    output logic        [         1:0] o_credit_sub,
-    input  logic                       i_reloc_valid,
-    output logic                       o_reloc_ready,
-    input  reloc_req_t                 i_reloc,
-    output logic                       o_reloc_evt_valid,
-    output reloc_evt_t                 o_reloc_evt,
-    input  logic                       i_release_valid,
-    output logic                       o_release_ready,
-    input  sb_release_t                i_release,
-    input  logic                       i_clear_count_valid,
-    input  logic        [    SB_W-1:0] i_clear_count_sb,
+    input  logic                                         i_gc_hold_host,
+    input  logic                                         i_gc_pad,
+    output logic                                         o_sb_closed_valid,
+    output logic        [        SB_W-1:0]               o_sb_closed_sb,
+    output logic        [    ECOUNT_W-1:0]               o_sb_closed_ecount,
+    output logic                                         o_sb_retire_valid,
+    output logic        [        SB_W-1:0]               o_sb_retire_sb,
+    output logic        [            17:0]               o_sb_retire_end,
+    output logic        [RETIRE_FAILS-1:0]               o_sb_retire_fail_valid,
+    output logic        [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_sb_retire_fail_group,
+    output logic                                         o_vcount_valid,
+    output logic        [        SB_W-1:0]               o_vcount_sb,
+    output logic        [    VCOUNT_W-1:0]               o_vcount,
+    input  logic                                         i_vquery_valid,
+    output logic                                         o_vquery_ready,
+    input  logic        [        SB_W-1:0]               i_vquery_sb,
+    output logic                                         o_vanswer_valid,
+    output logic        [        SB_W-1:0]               o_vanswer_sb,
+    output logic        [    VCOUNT_W-1:0]               o_vanswer_count,
+    output logic        [             5:0]               o_credit_add,
+    output logic        [             1:0]               o_credit_sub,
+    input  logic                                         i_reloc_valid,
+    output logic                                         o_reloc_ready,
+    input  reloc_req_t                                   i_reloc,
+    output logic                                         o_reloc_evt_valid,
+    output reloc_evt_t                                   o_reloc_evt,
+    input  logic                                         i_release_valid,
+    output logic                                         o_release_ready,
+    input  sb_release_t                                  i_release,
+    input  logic                                         i_clear_count_valid,
+    input  logic        [        SB_W-1:0]               i_clear_count_sb,
 
     // Events
     output logic       o_evt_prog_host,
@@ -208,6 +210,8 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] retire_valid;
   logic [STREAMS_USED-1:0][SB_W-1:0] retire_sb;
   logic [STREAMS_USED-1:0][17:0] retire_end;
+  logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0] retire_fail_valid;
+  logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
   logic [STREAMS_USED-1:0] retire_ready;
   logic [STREAMS_USED*TRACKERS-1:0] drained;
 
@@ -246,6 +250,10 @@ module cfl_alloc
   logic [TRACKER_W-1:0] done_tracker;
   logic done_summary;
   logic done_park;
+  logic done_failed;
+  logic [PAGE_W-1:0] done_page;
+  logic [DIE_W-1:0] done_die;
+  logic [DGROUP_W-1:0] done_group;
   logic replayed_valid;
   logic [STREAM_W-1:0] replayed_stream;
   logic [TRACKER_W-1:0] replayed_tracker;
@@ -267,6 +275,8 @@ module cfl_alloc
   logic retire_valid_r;
   logic [SB_W-1:0] retire_sb_r;
   logic [17:0] retire_end_r;
+  logic [RETIRE_FAILS-1:0] retire_fail_valid_r;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group_r;
   logic hold_host_r;
   logic gc_pad_r;
   logic [5:0] credit_add_nxt;
@@ -471,6 +481,8 @@ module cfl_alloc
         .i_done_tracker        (done_tracker),
         .i_done_summary        (done_summary),
         .i_done_park           (done_park),
+        .i_done_failed         (done_failed),
+        .i_done_group          (done_group),
         .i_replayed_valid      (replayed_valid && (replayed_stream == STREAM_W'(s))),
         .i_replayed_tracker    (replayed_tracker),
         .i_cas_owed_valid      (IS_HOST && cas_owed_valid),
@@ -486,6 +498,8 @@ module cfl_alloc
         .o_retire_valid        (retire_valid[s]),
         .o_retire_sb           (retire_sb[s]),
         .o_retire_end          (retire_end[s]),
+        .o_retire_fail_valid   (retire_fail_valid[s]),
+        .o_retire_fail_group   (retire_fail_group[s]),
         .i_retire_ready        (retire_ready[s])
     );
   end
@@ -563,8 +577,10 @@ module cfl_alloc
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < STREAMS_USED; s++) begin
       if (retire_ready[s]) begin
-        retire_sb_r  <= retire_sb[s];
+        retire_sb_r <= retire_sb[s];
         retire_end_r <= retire_end[s];
+        retire_fail_valid_r <= retire_fail_valid[s];
+        retire_fail_group_r <= retire_fail_group[s];
       end
     end
   end
@@ -572,6 +588,11 @@ module cfl_alloc
   assign o_sb_retire_valid = retire_valid_r;
   assign o_sb_retire_sb = retire_sb_r;
   assign o_sb_retire_end = retire_end_r;
+  assign o_sb_retire_fail_valid = retire_fail_valid_r;
+  assign o_sb_retire_fail_group = retire_fail_group_r;
+
+  // Number die groups within the superblock
+  assign done_group = DGROUP_W'(32'(done_page) * DIES + 32'(done_die));
 
   // Map pages leave on the metadata stream before they are placed
   cfl_alloc_mout #(
@@ -716,6 +737,9 @@ module cfl_alloc
       .o_done_tracker      (done_tracker),
       .o_done_summary      (done_summary),
       .o_done_park         (done_park),
+      .o_done_failed       (done_failed),
+      .o_done_page         (done_page),
+      .o_done_die          (done_die),
       .o_replayed_valid    (replayed_valid),
       .o_replayed_stream   (replayed_stream),
       .o_replayed_tracker  (replayed_tracker),

@@ -49,6 +49,9 @@ module cfl_alloc_done
     output logic [TRACKER_W-1:0] o_done_tracker,
     output logic                 o_done_summary,
     output logic                 o_done_park,
+    output logic                 o_done_failed,
+    output logic [   PAGE_W-1:0] o_done_page,
+    output logic [    DIE_W-1:0] o_done_die,
     output logic                 o_replayed_valid,
     output logic [ STREAM_W-1:0] o_replayed_stream,
     output logic [TRACKER_W-1:0] o_replayed_tracker,
@@ -411,6 +414,9 @@ module cfl_alloc_done
   assign o_done_tracker = current_r.tracker;
   assign o_done_summary = current_summary;
   assign o_done_park = current_op_r == OP_PARK;
+  assign o_done_failed = !current_discard_r;
+  assign o_done_page = current_r.page;
+  assign o_done_die = current_r.die;
   assign o_replayed_valid = finish && (current_op_r == OP_REPLAY);
   assign o_replayed_stream = current_r.stream;
   assign o_replayed_tracker = current_r.tracker;

@@ -83,6 +83,8 @@ module cfl_alloc_stream
     input logic [TRACKER_W-1:0] i_done_tracker,
     input logic                 i_done_summary,
     input logic                 i_done_park,
+    input logic                 i_done_failed,
+    input logic [ DGROUP_W-1:0] i_done_group,
     input logic                 i_replayed_valid,
     input logic [TRACKER_W-1:0] i_replayed_tracker,
     input logic                 i_cas_owed_valid,
@@ -96,13 +98,15 @@ module cfl_alloc_stream
     output logic [ TRACKERS-1:0] o_drained,
 
     // Closing and retiring
-    output logic            o_close_valid,
-    output logic [SB_W-1:0] o_close_sb,
-    input  logic            i_close_ready,
-    output logic            o_retire_valid,
-    output logic [SB_W-1:0] o_retire_sb,
-    output logic [    17:0] o_retire_end,
-    input  logic            i_retire_ready
+    output logic                                  o_close_valid,
+    output logic [        SB_W-1:0]               o_close_sb,
+    input  logic                                  i_close_ready,
+    output logic                                  o_retire_valid,
+    output logic [        SB_W-1:0]               o_retire_sb,
+    output logic [            17:0]               o_retire_end,
+    output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
+    output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
+    input  logic                                  i_retire_ready
 );
 
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
@@ -417,6 +421,8 @@ module cfl_alloc_stream
       .i_done_valid          (i_done_valid),
       .i_done_tracker        (i_done_tracker),
       .i_done_park           (i_done_park),
+      .i_done_failed         (i_done_failed),
+      .i_done_group          (i_done_group),
       .i_replayed_valid      (i_replayed_valid),
       .i_replayed_tracker    (i_replayed_tracker),
       .i_cas_owed_valid      (i_cas_owed_valid),
@@ -433,6 +439,8 @@ module cfl_alloc_stream
       .o_retire_valid        (o_retire_valid),
       .o_retire_sb           (o_retire_sb),
       .o_retire_end          (o_retire_end),
+      .o_retire_fail_valid   (o_retire_fail_valid),
+      .o_retire_fail_group   (o_retire_fail_group),
       .i_retire_ready        (i_retire_ready)
   );
 

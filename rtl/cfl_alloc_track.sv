@@ -30,6 +30,8 @@ module cfl_alloc_track
     input logic                 i_done_valid,
     input logic [TRACKER_W-1:0] i_done_tracker,
     input logic                 i_done_park,
+    input logic                 i_done_failed,
+    input logic [ DGROUP_W-1:0] i_done_group,
     input logic                 i_replayed_valid,
     input logic [TRACKER_W-1:0] i_replayed_tracker,
     input logic                 i_cas_owed_valid,
@@ -44,13 +46,15 @@ module cfl_alloc_track
     output logic [ TRACKERS-1:0] o_drained,
 
     // Closing and retiring
-    output logic            o_close_valid,
-    output logic [SB_W-1:0] o_close_sb,
-    input  logic            i_close_ready,
-    output logic            o_retire_valid,
-    output logic [SB_W-1:0] o_retire_sb,
-    output logic [    17:0] o_retire_end,
-    input  logic            i_retire_ready
+    output logic                                  o_close_valid,
+    output logic [        SB_W-1:0]               o_close_sb,
+    input  logic                                  i_close_ready,
+    output logic                                  o_retire_valid,
+    output logic [        SB_W-1:0]               o_retire_sb,
+    output logic [            17:0]               o_retire_end,
+    output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
+    output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
+    input  logic                                  i_retire_ready
 );
 
   localparam int PENDING_W = 8;
@@ -66,6 +70,9 @@ module cfl_alloc_track
   logic [OWED_W-1:0] owed_r[TRACKERS];
   logic [PARKED_W-1:0] parked_r[TRACKERS];
   logic [ISSUED_W-1:0] issued_r[TRACKERS];
+  logic [RETIRE_FAILS-1:0] fail_listed_r[TRACKERS];
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] fail_group_r[TRACKERS];
+  logic [TRACKERS-1:0] fail_record;
   logic [TRACKERS-1:0] writing;
   logic [TRACKERS-1:0] close_candidate;
   logic [TRACKERS-1:0] retire_candidate;
@@ -109,6 +116,28 @@ module cfl_alloc_track
   assign o_retire_valid = |retire_candidate;
   assign o_retire_sb = sb_r[retire_tracker];
   assign o_retire_end = 18'(issued_r[retire_tracker]) * 18'(DG_UNITS);
+  assign o_retire_fail_valid = fail_listed_r[retire_tracker];
+  assign o_retire_fail_group = fail_group_r[retire_tracker];
+
+  // List the first die groups whose program failed, in the order their
+  // failures are handled
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      fail_record[t] = i_done_valid && i_done_park && i_done_failed &&
+          (i_done_tracker == TRACKER_W'(t));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      for (int k = 0; k < RETIRE_FAILS; k++) begin
+        if (fail_record[t] && !fail_listed_r[t][k] &&
+            ((k == 0) || fail_listed_r[t][(k > 0) ? k - 1 : 0])) begin
+          fail_group_r[t][k] <= i_done_group;
+        end
+      end
+    end
+  end
   assign retire_take = o_retire_valid && i_retire_ready;
 
   always_ff @(posedge i_clk) begin
@@ -124,6 +153,7 @@ module cfl_alloc_track
       full_r   <= '0;
       failed_r <= '0;
       for (int t = 0; t < TRACKERS; t++) begin
+        fail_listed_r[t] <= '0;
         pending_r[t] <= '0;
         owed_r[t]    <= '0;
         parked_r[t]  <= '0;
@@ -148,15 +178,19 @@ module cfl_alloc_track
         if (i_fail_valid && (i_fail_tracker == TRACKER_W'(t))) begin
           failed_r[t] <= 1'b1;
         end
+        if (fail_record[t]) begin
+          fail_listed_r[t] <= {fail_listed_r[t][RETIRE_FAILS-2:0], 1'b1};
+        end
         if ((close_take && (close_tracker == TRACKER_W'(t))) ||
             (retire_take && (retire_tracker == TRACKER_W'(t)))) begin
           valid_r[t] <= 1'b0;
         end
         if (i_open_grant && (o_free_tracker == TRACKER_W'(t))) begin
-          valid_r[t]  <= 1'b1;
-          full_r[t]   <= 1'b0;
+          valid_r[t] <= 1'b1;
+          full_r[t] <= 1'b0;
           failed_r[t] <= 1'b0;
           issued_r[t] <= '0;
+          fail_listed_r[t] <= '0;
         end
       end
     end
@@ -201,6 +235,30 @@ module cfl_alloc_track
   else
     $error(
         "cfl_alloc_track %0d: superblock %0d retired with work outstanding", STREAM, o_retire_sb
+    );
+
+  logic fails_issued;
+
+  always_comb begin
+    fails_issued = 1'b1;
+    for (int k = 0; k < RETIRE_FAILS; k++) begin
+      if (o_retire_fail_valid[k] && (32'(o_retire_fail_group[k]) >= 32'(issued_r[retire_tracker])))
+      begin
+        fails_issued = 1'b0;
+      end
+    end
+  end
+
+  a_retire_fails_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_take |-> fails_issued)
+  else $error("cfl_alloc_track %0d: failed die group listed past the issued ones", STREAM);
+
+  a_retire_fails_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_take |-> failed_r[retire_tracker] && o_retire_fail_valid[0])
+  else
+    $error(
+        "cfl_alloc_track %0d: superblock %0d retired without a failed group", STREAM, o_retire_sb
     );
 
   // Counts
