@@ -466,6 +466,26 @@ module cfl_alloc_sb
         i_erase_done.sb
     );
 
+  // Read-only rule, with every open stream counted
+  logic read_only_rule_r;
+
+  always_ff @(posedge i_clk) begin
+    longint usable_units;
+    longint needed_units;
+    usable_units = (longint'(SUPERBLOCKS) - longint'(retired_r)) * DATA_UNITS;
+    needed_units = longint'(USER_LBAS) + longint'(SEGMENTS) * longint'(MAP_PAGE_UNITS) +
+        (longint'(i_gc_reserve) + longint'(STREAMS_USED) + 1) * DATA_UNITS;
+    if (!i_rst_n) begin
+      read_only_rule_r <= 1'b0;
+    end else begin
+      read_only_rule_r <= usable_units < needed_units;
+    end
+  end
+
+  a_read_only_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_only_r == read_only_rule_r)
+  else $error("cfl_alloc_sb: read-only mode disagrees with the usable capacity");
+
   // Parameters
   a_read_only_reachable :
   assert property (@(posedge i_clk) READ_ONLY_BASE <= 12'(SUPERBLOCKS))
