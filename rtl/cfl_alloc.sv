@@ -10,23 +10,24 @@ module cfl_alloc
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
-    // Every unit takes the whole parameter set
-    /* verilator lint_off UNUSEDPARAM */
-    parameter bit HOST_MAP_EN = 1,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter bit COLD_STREAM_EN = 1
+    parameter bit COLD_STREAM_EN = 1,
+    localparam int POOL_COUNT_W = $clog2(SUPERBLOCKS + 1),
+    localparam int RETIRE_END_W = $clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1),
+    localparam int CREDIT_ADD_W = $clog2(STREAMS + 1),
+    localparam int CREDIT_SUB_W = $clog2(STREAMS),
+    localparam int PAD_UNITS_W = $clog2(MAX_PLANES * UNITS_PER_PAGE + 1)
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // Only the GC reserve concerns the allocator
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t        i_cfg,
+    input  cfg_t                    i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        o_sweep_done,
-    input  logic        i_flash_live,
-    output logic        o_read_only,
-    output logic [10:0] o_free_count,
-    output logic [10:0] o_retired_count,
+    output logic                    o_sweep_done,
+    input  logic                    i_flash_live,
+    output logic                    o_read_only,
+    output logic [POOL_COUNT_W-1:0] o_free_count,
+    output logic [POOL_COUNT_W-1:0] o_retired_count,
 
     // Write buffer
     input  logic               i_wba_valid,
@@ -82,7 +83,7 @@ module cfl_alloc
     // Metadata out stream
     output logic                   o_mout_tvalid,
     input  logic                   i_mout_tready,
-    output logic [          127:0] o_mout_tdata,
+    output logic [     BEAT_W-1:0] o_mout_tdata,
     output logic                   o_mout_tlast,
     output logic [META_SLOT_W-1:0] o_mout_tdest,
 
@@ -94,7 +95,7 @@ module cfl_alloc
     output logic        [    ECOUNT_W-1:0]               o_sb_closed_ecount,
     output logic                                         o_sb_retire_valid,
     output logic        [        SB_W-1:0]               o_sb_retire_sb,
-    output logic        [            17:0]               o_sb_retire_end,
+    output logic        [RETIRE_END_W-1:0]               o_sb_retire_end,
     output logic        [RETIRE_FAILS-1:0]               o_sb_retire_fail_valid,
     output logic        [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_sb_retire_fail_group,
     output logic                                         o_vcount_valid,
@@ -106,8 +107,8 @@ module cfl_alloc
     output logic                                         o_vanswer_valid,
     output logic        [        SB_W-1:0]               o_vanswer_sb,
     output logic        [    VCOUNT_W-1:0]               o_vanswer_count,
-    output logic        [             5:0]               o_credit_add,
-    output logic        [             1:0]               o_credit_sub,
+    output logic        [CREDIT_ADD_W-1:0]               o_credit_add,
+    output logic        [CREDIT_SUB_W-1:0]               o_credit_sub,
     input  logic                                         i_reloc_valid,
     output logic                                         o_reloc_ready,
     input  reloc_req_t                                   i_reloc,
@@ -120,15 +121,15 @@ module cfl_alloc
     input  logic        [        SB_W-1:0]               i_clear_count_sb,
 
     // Events
-    output logic       o_evt_prog_host,
-    output logic       o_evt_prog_gc,
-    output logic       o_evt_prog_map,
-    output logic       o_evt_prog_summary,
-    output logic [4:0] o_evt_prog_pad_units,
-    output logic       o_evt_erase,
-    output logic       o_evt_prog_fail,
-    output logic       o_evt_erase_fail,
-    output logic       o_evt_retired
+    output logic                   o_evt_prog_host,
+    output logic                   o_evt_prog_gc,
+    output logic                   o_evt_prog_map,
+    output logic                   o_evt_prog_summary,
+    output logic [PAD_UNITS_W-1:0] o_evt_prog_pad_units,
+    output logic                   o_evt_erase,
+    output logic                   o_evt_prog_fail,
+    output logic                   o_evt_erase_fail,
+    output logic                   o_evt_retired
 );
 
   localparam int STREAMS_USED = COLD_STREAM_EN ? 4 : 3;
@@ -140,6 +141,11 @@ module cfl_alloc
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int DG_UNITS = PLANES * UNITS_PER_PAGE;
+  localparam int OPEN_UNITS_W = $clog2(DG_UNITS + 1);
+
+  if ($clog2(SUPERBLOCKS) > SB_W) begin : g_bad_superblocks
+    $error("cfl_alloc: %0d superblocks do not fit the PPA superblock field", SUPERBLOCKS);
+  end
 
   logic active;
 
@@ -174,7 +180,7 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] unit_ready;
   ppa_t [STREAMS_USED-1:0] unit_ppa;
   logic [STREAMS_USED-1:0][TRACKER_W-1:0] unit_tracker;
-  logic [STREAMS_USED-1:0][4:0] open_data_units;
+  logic [STREAMS_USED-1:0][OPEN_UNITS_W-1:0] open_data_units;
   logic [STREAMS_USED-1:0] placed;
   logic [STREAMS_USED-1:0] placed_data;
   logic [STREAMS_USED-1:0] placed_forced;
@@ -209,7 +215,7 @@ module cfl_alloc
   logic closed_ready;
   logic [STREAMS_USED-1:0] retire_valid;
   logic [STREAMS_USED-1:0][SB_W-1:0] retire_sb;
-  logic [STREAMS_USED-1:0][17:0] retire_end;
+  logic [STREAMS_USED-1:0][RETIRE_END_W-1:0] retire_end;
   logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0] retire_fail_valid;
   logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
   logic [STREAMS_USED-1:0] retire_ready;
@@ -274,15 +280,15 @@ module cfl_alloc
   logic [DIE_W-1:0] padp_die_r;
   logic retire_valid_r;
   logic [SB_W-1:0] retire_sb_r;
-  logic [17:0] retire_end_r;
+  logic [RETIRE_END_W-1:0] retire_end_r;
   logic [RETIRE_FAILS-1:0] retire_fail_valid_r;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group_r;
   logic hold_host_r;
   logic gc_pad_r;
-  logic [5:0] credit_add_nxt;
-  logic [1:0] credit_sub_nxt;
-  logic [5:0] credit_add_r;
-  logic [1:0] credit_sub_r;
+  logic [CREDIT_ADD_W-1:0] credit_add_nxt;
+  logic [CREDIT_SUB_W-1:0] credit_sub_nxt;
+  logic [CREDIT_ADD_W-1:0] credit_add_r;
+  logic [CREDIT_SUB_W-1:0] credit_sub_r;
   logic [SB_W-1:0] closing_sb;
   prog_req_t prog;
   logic [$clog2(SUPERBLOCKS)-1:0] sweep_index;
@@ -290,6 +296,7 @@ module cfl_alloc
   assign o_sweep_done = active;
 
   cfl_alloc_wbuf #(
+      .DG_UNITS (DG_UNITS),
       .TRACKER_W(TRACKER_W)
   ) u_wbuf (
       .i_clk             (i_clk),
@@ -507,8 +514,8 @@ module cfl_alloc
   // Count placed units for pacing. Relocated data and the units of forced
   // map pages remove credit, and every other unit adds it.
   always_comb begin
-    logic [5:0] add;
-    logic [1:0] sub;
+    logic [CREDIT_ADD_W-1:0] add;
+    logic [CREDIT_SUB_W-1:0] sub;
     add = '0;
     sub = '0;
     for (int s = 0; s < STREAMS_USED; s++) begin
@@ -592,7 +599,7 @@ module cfl_alloc
   assign o_sb_retire_fail_group = retire_fail_group_r;
 
   // Number die groups within the superblock
-  assign done_group = DGROUP_W'(32'(done_page) * DIES + 32'(done_die));
+  assign done_group = DGROUP_W'(int'(done_page) * DIES + int'(done_die));
 
   // Map pages leave on the metadata stream before they are placed
   cfl_alloc_mout #(
@@ -768,6 +775,7 @@ module cfl_alloc
   // Pool, erases and counts
   cfl_alloc_sb #(
       .STREAMS_USED  (STREAMS_USED),
+      .RESERVE_W     ($bits(i_cfg.gc_reserve)),
       .DIES          (DIES),
       .PLANES        (PLANES),
       .PAGES         (PAGES),
@@ -839,11 +847,13 @@ module cfl_alloc
 
 `ifndef SYNTHESIS
   localparam int RELOC_TAGS = 2 ** GC_PEND_W;
-  localparam logic [1:0] TAG_FREE = 2'd0;
-  localparam logic [1:0] TAG_PLACED = 2'd1;
-  localparam logic [1:0] TAG_TAKEN = 2'd2;
+  typedef enum logic [1:0] {
+    TAG_FREE,
+    TAG_PLACED,
+    TAG_TAKEN
+  } tag_state_e;
 
-  logic [1:0] tag_state_r[RELOC_TAGS];
+  tag_state_e tag_state_r[RELOC_TAGS];
 
   // Follow each relocation tag through placed, taken and done
   always_ff @(posedge i_clk) begin
@@ -900,22 +910,22 @@ module cfl_alloc
   else $error("cfl_alloc: release changed before it was taken");
 
   // Pacing counts
-  logic [1:0] forced_placed_r;
-  logic [2:0] units_placed_r;
+  int forced_placed_r;
+  int units_placed_r;
 
   always_ff @(posedge i_clk) begin
-    forced_placed_r <= 2'($countones(placed_forced));
-    units_placed_r  <= 3'($countones(placed));
+    forced_placed_r <= $countones(placed_forced);
+    units_placed_r  <= $countones(placed);
   end
 
   a_credit_every_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      3'(o_credit_add) + 3'(o_credit_sub) == units_placed_r)
+      int'(o_credit_add) + int'(o_credit_sub) == units_placed_r)
   else $error("cfl_alloc: placed units and pacing credit disagree");
 
   a_credit_sub_relocations :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_credit_sub == 2'(placed_valid_r) + forced_placed_r)
+      int'(o_credit_sub) == int'(placed_valid_r) + forced_placed_r)
   else $error("cfl_alloc: relocation credit does not match the relocations placed");
 
   a_forced_in_map_stream :

@@ -230,7 +230,7 @@ module cfl_alloc_count
       report_query_r <= last_query_r;
       report_sb_r <= last_sb_r;
       report_count_r <= last_value_r.valid +
-          VCOUNT_W'(32'(last_value_r.map_pages) * MAP_PAGE_UNITS);
+          VCOUNT_W'(int'(last_value_r.map_pages) * MAP_PAGE_UNITS);
     end
     older_sb_r    <= last_sb_r;
     older_value_r <= last_value_r;
@@ -322,15 +322,15 @@ module cfl_alloc_count
         valid = shadow_valid_r[i];
         pages = shadow_map_r[i];
         step  = i_vdelta.map_page ? 0 : int'(i_vdelta.amount);
-        if (vdelta_take && i_vdelta.dec_valid && (32'(i_vdelta.dec_sb) == i)) begin
+        if (vdelta_take && i_vdelta.dec_valid && (int'(i_vdelta.dec_sb) == i)) begin
           valid = valid - step;
           pages = pages - int'(i_vdelta.map_page);
         end
-        if (vdelta_take && i_vdelta.inc_valid && (32'(i_vdelta.inc_sb) == i)) begin
+        if (vdelta_take && i_vdelta.inc_valid && (int'(i_vdelta.inc_sb) == i)) begin
           valid = valid + step;
           pages = pages + int'(i_vdelta.map_page);
         end
-        if (i_clear_valid && (32'(i_clear_sb) == i)) begin
+        if (i_clear_valid && (int'(i_clear_sb) == i)) begin
           valid = 0;
           pages = 0;
         end
@@ -353,7 +353,7 @@ module cfl_alloc_count
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_vanswer_valid |-> expect_count != '0 &&
       o_vanswer_sb == expect_sb_r[expect_rd_r[EXPECT_PTR_W-2:0]] &&
-      32'(o_vanswer_count) == expect_count_r[expect_rd_r[EXPECT_PTR_W-2:0]])
+      int'(o_vanswer_count) == expect_count_r[expect_rd_r[EXPECT_PTR_W-2:0]])
   else
     $error(
         "cfl_alloc_count: query of superblock %0d answered %0d, not the count after the changes taken before it",
@@ -362,7 +362,7 @@ module cfl_alloc_count
     );
 
   a_expect_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(expect_count) <= EXPECT_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(expect_count) <= EXPECT_DEPTH)
   else $error("cfl_alloc_count: too many queries in flight");
 
   a_query_stable :
@@ -374,7 +374,7 @@ module cfl_alloc_count
 
   a_query_superblock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_vquery_valid |-> 32'(i_vquery_sb) < SUPERBLOCKS)
+      i_vquery_valid |-> int'(i_vquery_sb) < SUPERBLOCKS)
   else $error("cfl_alloc_count: query of superblock %0d past the pool", i_vquery_sb);
 
   // Changes
@@ -388,7 +388,7 @@ module cfl_alloc_count
   a_count_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       update_valid_r && update_op_r == CHANGE_INC |->
-      32'(count_value.valid) + 32'(count_value.map_pages) * MAP_PAGE_UNITS <= 32'(VCOUNT_LIMIT) &&
+      int'(count_value.valid) + int'(count_value.map_pages) * MAP_PAGE_UNITS <= int'(VCOUNT_LIMIT) &&
       count_value.valid >= count_base.valid && count_value.map_pages >= count_base.map_pages)
   else $error("cfl_alloc_count: a count of superblock %0d overflows", update_sb_r);
 
@@ -398,19 +398,19 @@ module cfl_alloc_count
   else $error("cfl_alloc_count: map page change of amount %0d", i_vdelta.amount);
 
   a_clear_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(clear_count) <= CLEAR_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(clear_count) <= CLEAR_DEPTH)
   else $error("cfl_alloc_count: queue of cleared counts overflows");
 
   a_one_pending_at_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       vdelta_take || clear_take || query_take |->
-      32'(dec_pending_r) + 32'(inc_pending_r) + 32'(other_pending_r) <= 1)
+      int'(dec_pending_r) + int'(inc_pending_r) + int'(other_pending_r) <= 1)
   else $error("cfl_alloc_count: change taken over two pending");
 
   a_vdelta_superblocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vdelta_take |-> (!i_vdelta.dec_valid || 32'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
-      (!i_vdelta.inc_valid || 32'(i_vdelta.inc_sb) < SUPERBLOCKS))
+      vdelta_take |-> (!i_vdelta.dec_valid || int'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
+      (!i_vdelta.inc_valid || int'(i_vdelta.inc_sb) < SUPERBLOCKS))
   else $error("cfl_alloc_count: valid-count change names a superblock past the pool");
 
   // Released superblocks hold no valid unit

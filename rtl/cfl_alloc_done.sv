@@ -7,7 +7,8 @@ module cfl_alloc_done
     parameter int MAP_PAGE_UNITS = 4,
     parameter int TRACKERS = 4,
     localparam int TRACKER_W = $clog2(TRACKERS),
-    localparam int DG_UNITS = PLANES * UNITS_PER_PAGE
+    localparam int DG_UNITS = PLANES * UNITS_PER_PAGE,
+    localparam int PAD_UNITS_W = $clog2(MAX_PLANES * UNITS_PER_PAGE + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -77,12 +78,12 @@ module cfl_alloc_done
     output reloc_evt_t                 o_reloc_evt,
 
     // Events
-    output logic       o_evt_prog_host,
-    output logic       o_evt_prog_gc,
-    output logic       o_evt_prog_map,
-    output logic       o_evt_prog_summary,
-    output logic [4:0] o_evt_prog_pad_units,
-    output logic       o_evt_prog_fail
+    output logic                   o_evt_prog_host,
+    output logic                   o_evt_prog_gc,
+    output logic                   o_evt_prog_map,
+    output logic                   o_evt_prog_summary,
+    output logic [PAD_UNITS_W-1:0] o_evt_prog_pad_units,
+    output logic                   o_evt_prog_fail
 );
 
   localparam int GIDS = 2 ** GID_W;
@@ -185,7 +186,7 @@ module cfl_alloc_done
   logic set_taken;
   logic finish;
   logic current_summary;
-  logic [4:0] current_pads;
+  logic [PAD_UNITS_W-1:0] current_pads;
 
   // Relocation event queue
   reloc_evt_t evt_r[EVT_DEPTH];
@@ -213,7 +214,7 @@ module cfl_alloc_done
   logic evt_gc_r;
   logic evt_map_r;
   logic evt_summary_r;
-  logic [4:0] evt_pads_r;
+  logic [PAD_UNITS_W-1:0] evt_pads_r;
   logic evt_fail_r;
 
   if (GC_PEND_W > WBI_W) begin : g_bad_tag
@@ -446,7 +447,7 @@ module cfl_alloc_done
       };
 
   assign evt_count = evt_wr_r - evt_rd_r;
-  assign evt_room = 32'(evt_count) < EVT_DEPTH;
+  assign evt_room = int'(evt_count) < EVT_DEPTH;
   assign evt_push = step && emits_event;
   assign evt_pop = !i_placed_valid && (evt_count != '0);
   assign o_reloc_evt_valid = i_placed_valid || (evt_count != '0);
@@ -634,11 +635,11 @@ module cfl_alloc_done
 
   // Queues
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count) <= QUEUE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= QUEUE_DEPTH)
   else $error("cfl_alloc_done: event queue overflow");
 
   a_evt_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(evt_count) <= EVT_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(evt_count) <= EVT_DEPTH)
   else $error("cfl_alloc_done: relocation event queue overflow");
 
   // Recovery

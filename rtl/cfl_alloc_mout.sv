@@ -99,7 +99,7 @@ module cfl_alloc_mout
     end
     source_valid[STREAMS_USED] = i_wbk_valid;
     request = source_valid;
-    request[STREAMS_USED] = i_wbk_valid && (32'(reserved_r) < MAP_DEPTH);
+    request[STREAMS_USED] = i_wbk_valid && (int'(reserved_r) < MAP_DEPTH);
   end
 
   always_comb begin
@@ -135,7 +135,7 @@ module cfl_alloc_mout
 
   assign current = lock_r ? owner_r : pick;
   assign current_valid = lock_r ? owner_valid : pick_valid;
-  assign take = i_active && current_valid && (32'(out_count) < OUT_DEPTH);
+  assign take = i_active && current_valid && (int'(out_count) < OUT_DEPTH);
   assign wbk_start = take && !lock_r && (current == WBK_SOURCE);
   assign o_wbk_ready = take && (current == WBK_SOURCE);
 
@@ -243,7 +243,7 @@ module cfl_alloc_mout
   logic [SEG_W-1:0] packet_segment_r;
   logic [META_SLOT_W-1:0] packet_mslot_r;
   logic packet_forced_r;
-  logic [31:0] packet_beats_r;
+  int packet_beats_r;
 
   always_ff @(posedge i_clk) begin
     if (o_wbk_ready && i_wbk_valid) begin
@@ -263,12 +263,12 @@ module cfl_alloc_mout
 
   // Queues
   a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count) <= OUT_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(out_count) <= OUT_DEPTH)
   else $error("cfl_alloc_mout: output queue overflow");
 
   a_map_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      map_count <= reserved_r && 32'(reserved_r) <= MAP_DEPTH)
+      map_count <= reserved_r && int'(reserved_r) <= MAP_DEPTH)
   else $error("cfl_alloc_mout: map placement queue overflow");
 
   // Writeback packets
@@ -286,7 +286,7 @@ module cfl_alloc_mout
 
   a_wbk_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wbk_valid |-> 32'(i_wbk.mslot) < MSLOT_SUMMARY_BASE)
+      i_wbk_valid |-> int'(i_wbk.mslot) < MSLOT_SUMMARY_BASE)
   else $error("cfl_alloc_mout: writeback into metadata slot %0d", i_wbk.mslot);
 
   // Handshakes

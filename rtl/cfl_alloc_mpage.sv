@@ -125,12 +125,12 @@ module cfl_alloc_mpage
   assign redo_count = redo_wr_r - redo_rd_r;
 
   a_redo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(redo_count) <= REDO_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(redo_count) <= REDO_DEPTH)
   else $error("cfl_alloc_mpage: queue of map pages to place again overflows");
 
   a_redo_writeback_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_redo_valid |-> 32'(i_redo_mslot) >= MSLOT_WBT_BASE && 32'(i_redo_mslot) < MSLOT_SUMMARY_BASE)
+      i_redo_valid |-> int'(i_redo_mslot) >= MSLOT_WBT_BASE && int'(i_redo_mslot) < MSLOT_SUMMARY_BASE)
   else $error("cfl_alloc_mpage: map page in metadata slot %0d placed again", i_redo_mslot);
 
   a_map_stable :

@@ -88,7 +88,7 @@ module cfl_alloc_prog
 
   // Pick a stream in turn among those that can start
   assign gid_any   = gid_count_r != '0;
-  assign gid_spare = 32'(gid_count_r) > GID_RESERVE;
+  assign gid_spare = int'(gid_count_r) > GID_RESERVE;
 
   always_comb begin
     for (int s = 0; s < STREAMS_USED; s++) begin
@@ -196,7 +196,7 @@ module cfl_alloc_prog
   // Send one beat per plane page
   always_comb begin
     for (int u = 0; u < UNITS_PER_PAGE; u++) begin
-      unit_index[u] = {beat_r, 2'(u)};
+      unit_index[u] = {beat_r, UNIT_W'(u)};
     end
   end
 
@@ -245,7 +245,7 @@ module cfl_alloc_prog
       prog_valid_r <= 1'b0;
     end else begin
       if (start) begin
-        turn_r <= (32'(pick) == STREAMS_USED - 1) ? '0 : pick + 1'b1;
+        turn_r <= (int'(pick) == STREAMS_USED - 1) ? '0 : pick + 1'b1;
       end
       if (issue) begin
         busy_r   <= 1'b1;
@@ -301,13 +301,13 @@ module cfl_alloc_prog
   else $error("cfl_alloc_prog: group started without a free ID");
 
   a_gid_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(gid_count_r) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(gid_count_r) == $countones(
       gid_free_r
   ))
   else $error("cfl_alloc_prog: free group ID count %0d is wrong", gid_count_r);
 
   a_gid_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> 32'(gid_count_r) > GID_RESERVE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> int'(gid_count_r) > GID_RESERVE)
   else $error("cfl_alloc_prog: program took a group ID held for dropped groups");
 
   // Groups and beats

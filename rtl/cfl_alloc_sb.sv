@@ -3,24 +3,26 @@ module cfl_alloc_sb
   import cfl_pkg::*;
 #(
     parameter int STREAMS_USED = 4,
+    parameter int RESERVE_W = 4,
     parameter int DIES = 8,
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
     parameter int SUPERBLOCKS = 1024,
     parameter int USER_LBAS = 2 ** 27,
     parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
+    parameter int MAP_PAGE_UNITS = 4,
+    localparam int POOL_COUNT_W = $clog2(SUPERBLOCKS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [3:0] i_gc_reserve,
+    input logic [RESERVE_W-1:0] i_gc_reserve,
     input logic i_flash_live,
 
     // Status
-    output logic        o_sweep_done,
-    output logic        o_read_only,
-    output logic [10:0] o_free_count,
-    output logic [10:0] o_retired_count,
+    output logic                    o_sweep_done,
+    output logic                    o_read_only,
+    output logic [POOL_COUNT_W-1:0] o_free_count,
+    output logic [POOL_COUNT_W-1:0] o_retired_count,
 
     // Superblocks for the streams
     input  logic [STREAMS_USED-1:0] i_open_req,
@@ -68,7 +70,7 @@ module cfl_alloc_sb
   localparam longint DATA_UNITS = UNITS - (UNITS + longint'(SUMMARY_WORDS) - 1) / longint'(SUMMARY_WORDS);
   localparam longint NEEDED_UNITS = longint'(USER_LBAS) + longint'(SEGMENTS) * MAP_PAGE_UNITS;
   localparam longint NEEDED_SB = (NEEDED_UNITS + DATA_UNITS - 1) / DATA_UNITS;
-  localparam logic [11:0] READ_ONLY_BASE = 12'(NEEDED_SB + longint'(STREAMS_USED) + 1);
+  localparam int READ_ONLY_BASE = int'(NEEDED_SB) + STREAMS_USED + 1;
 
   // Sweep
   logic sweep_r;
@@ -83,7 +85,7 @@ module cfl_alloc_sb
   logic pool_fill;
   logic fill_pending_r;
   logic [SB_W-1:0] pool_rdata;
-  logic [10:0] free_count;
+  logic [POOL_COUNT_W-1:0] free_count;
 
   // Released superblocks
   logic release_hold_r;
@@ -140,9 +142,9 @@ module cfl_alloc_sb
   logic [ECOUNT_W-1:0] closed_ecount_r;
 
   // Status and events
-  logic [10:0] retired_r;
+  logic [POOL_COUNT_W-1:0] retired_r;
   logic read_only_r;
-  logic [10:0] free_count_r;
+  logic [POOL_COUNT_W-1:0] free_count_r;
   logic evt_erase_r;
   logic evt_erase_fail_r;
   logic evt_retired_r;
@@ -172,7 +174,7 @@ module cfl_alloc_sb
     end
   end
   assign pool_fill = !sweep_r && (pool_count_r != '0) &&
-      ((32'(stage_valid_r[0]) + 32'(stage_valid_r[1]) + 32'(fill_pending_r)) < STAGES);
+      ((int'(stage_valid_r[0]) + int'(stage_valid_r[1]) + int'(fill_pending_r)) < STAGES);
 
   cfl_ram_1r1w #(
       .DEPTH(SUPERBLOCKS),
@@ -187,15 +189,15 @@ module cfl_alloc_sb
       .i_wdata(pool_push_sb)
   );
 
-  assign free_count = 11'(32'(pool_count_r) + 32'(stage_valid_r[0]) + 32'(stage_valid_r[1]) +
-      32'(fill_pending_r));
+  assign free_count = POOL_COUNT_W'(int'(pool_count_r) + int'(stage_valid_r[0]) + int'(stage_valid_r[1]) +
+      int'(fill_pending_r));
 
   // Grant the head to the map stream first, so that a writeback never waits
   // behind relocations, then to the GC and cold streams, then to the host
   // above the reserve
   assign head_erased = stage_valid_r[0] && (stage_done_r[0] == DIE_COUNT_W'(DIES)) &&
       !stage_fail_r[0];
-  assign host_may_open = free_count > 11'(i_gc_reserve);
+  assign host_may_open = int'(free_count) > int'(i_gc_reserve);
   assign o_open_sb = stage_sb_r[0];
 
   always_comb begin
@@ -373,17 +375,17 @@ module cfl_alloc_sb
       // Sweep
       if (sweep_r) begin
         sweep_index_r <= sweep_index_r + 1'b1;
-        if (32'(sweep_index_r) == SUPERBLOCKS - 1) begin
+        if (int'(sweep_index_r) == SUPERBLOCKS - 1) begin
           sweep_r <= 1'b0;
         end
       end
 
       // Pool
       if (pool_push) begin
-        pool_wr_r <= (32'(pool_wr_r) == SUPERBLOCKS - 1) ? '0 : pool_wr_r + 1'b1;
+        pool_wr_r <= (int'(pool_wr_r) == SUPERBLOCKS - 1) ? '0 : pool_wr_r + 1'b1;
       end
       if (pool_fill) begin
-        pool_rd_r <= (32'(pool_rd_r) == SUPERBLOCKS - 1) ? '0 : pool_rd_r + 1'b1;
+        pool_rd_r <= (int'(pool_rd_r) == SUPERBLOCKS - 1) ? '0 : pool_rd_r + 1'b1;
       end
       pool_count_r   <= pool_count_r + COUNT_W'(pool_push) - COUNT_W'(pool_fill);
       fill_pending_r <= pool_fill;
@@ -419,8 +421,8 @@ module cfl_alloc_sb
       end
 
       // Status and events
-      retired_r <= retired_r + 11'(erase_retire || (release_apply && release_retire_r));
-      read_only_r <= (12'(SUPERBLOCKS) - 12'(retired_r)) < (READ_ONLY_BASE + 12'(i_gc_reserve));
+      retired_r <= retired_r + POOL_COUNT_W'(erase_retire || (release_apply && release_retire_r));
+      read_only_r <= (SUPERBLOCKS - int'(retired_r)) < (READ_ONLY_BASE + int'(i_gc_reserve));
       free_count_r <= free_count;
       evt_erase_r <= |success;
       evt_erase_fail_r <= i_erase_done_valid && i_erase_done.fail;
@@ -457,7 +459,7 @@ module cfl_alloc_sb
 
   a_erase_die_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_erase_done_valid |-> 32'(i_erase_done.die) < DIES &&
+      i_erase_done_valid |-> int'(i_erase_done.die) < DIES &&
       !(hit[0] && die_done_r[0][i_erase_done.die]) && !(hit[1] && die_done_r[1][i_erase_done.die]))
   else
     $error(
@@ -488,12 +490,12 @@ module cfl_alloc_sb
 
   // Parameters
   a_read_only_reachable :
-  assert property (@(posedge i_clk) READ_ONLY_BASE <= 12'(SUPERBLOCKS))
+  assert property (@(posedge i_clk) READ_ONLY_BASE <= SUPERBLOCKS)
   else $error("cfl_alloc_sb: geometry is read-only from reset");
 
   // Pool
   a_pool_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pool_count_r) <= SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pool_count_r) <= SUPERBLOCKS)
   else $error("cfl_alloc_sb: pool overflow");
 
   a_pool_no_underflow :
@@ -510,7 +512,7 @@ module cfl_alloc_sb
 
   a_host_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_grant[HOST_STREAM] |-> free_count > 11'(i_gc_reserve))
+      o_open_grant[HOST_STREAM] |-> int'(free_count) > int'(i_gc_reserve))
   else $error("cfl_alloc_sb: host stream took a reserve superblock");
 
   // Erases
@@ -535,7 +537,7 @@ module cfl_alloc_sb
 
   a_release_superblock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid |-> 32'(i_release.sb) < SUPERBLOCKS)
+      i_release_valid |-> int'(i_release.sb) < SUPERBLOCKS)
   else $error("cfl_alloc_sb: release of superblock %0d past the pool", i_release.sb);
 
 `endif

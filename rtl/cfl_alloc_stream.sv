@@ -10,7 +10,9 @@ module cfl_alloc_stream
     parameter int MAP_PAGE_UNITS = 4,
     parameter int TRACKERS = 4,
     localparam int DG_UNITS = PLANES * UNITS_PER_PAGE,
-    localparam int TRACKER_W = $clog2(TRACKERS)
+    localparam int TRACKER_W = $clog2(TRACKERS),
+    localparam int OPEN_UNITS_W = $clog2(DG_UNITS + 1),
+    localparam int RETIRE_END_W = $clog2(PAGES * DIES * DG_UNITS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,19 +24,19 @@ module cfl_alloc_stream
     input  logic [SB_W-1:0] i_open_sb,
 
     // Data units
-    input  logic                   i_unit_valid,
-    output logic                   o_unit_ready,
-    input  logic   [    WBI_W-1:0] i_unit_reference,
-    input  logic   [    LBA_W-1:0] i_unit_lba,
-    input  bslot_t                 i_unit_slot,
-    input  logic                   i_unit_pad,
-    input  logic                   i_unit_hold,
-    input  logic                   i_unit_redo,
-    output ppa_t                   o_unit_ppa,
-    output logic   [TRACKER_W-1:0] o_unit_tracker,
-    output logic   [          4:0] o_open_data_units,
-    output logic                   o_placed,
-    output logic                   o_placed_data,
+    input  logic                      i_unit_valid,
+    output logic                      o_unit_ready,
+    input  logic   [       WBI_W-1:0] i_unit_reference,
+    input  logic   [       LBA_W-1:0] i_unit_lba,
+    input  bslot_t                    i_unit_slot,
+    input  logic                      i_unit_pad,
+    input  logic                      i_unit_hold,
+    input  logic                      i_unit_redo,
+    output ppa_t                      o_unit_ppa,
+    output logic   [   TRACKER_W-1:0] o_unit_tracker,
+    output logic   [OPEN_UNITS_W-1:0] o_open_data_units,
+    output logic                      o_placed,
+    output logic                      o_placed_data,
 
     // Map pages
     input  logic                   i_map_valid,
@@ -103,14 +105,16 @@ module cfl_alloc_stream
     input  logic                                  i_close_ready,
     output logic                                  o_retire_valid,
     output logic [        SB_W-1:0]               o_retire_sb,
-    output logic [            17:0]               o_retire_end,
+    output logic [RETIRE_END_W-1:0]               o_retire_end,
     output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
     output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
     input  logic                                  i_retire_ready
 );
 
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
-  localparam int OFFSET_W = ($clog2(UNITS) > 10) ? $clog2(UNITS) : 11;
+  localparam int GROUP_OFS_W = $clog2(SUMMARY_WORDS);
+  localparam int SUMMARY_WORD_W = BEAT_W * SUMMARY_BEATS / SUMMARY_WORDS;
+  localparam int OFFSET_W = ($clog2(UNITS) > GROUP_OFS_W) ? $clog2(UNITS) : GROUP_OFS_W + 1;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(UNITS - 1);
   localparam int POSITION_W = $clog2(DG_UNITS);
   localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT = SLOT_IDX_W'(SUMMARY_MSLOT * UNITS_PER_PAGE);
@@ -135,7 +139,7 @@ module cfl_alloc_stream
   logic [UNIT_W-1:0] unit_r;
   logic [UNIT_W-1:0] unit_nxt;
   logic [POSITION_W-1:0] position;
-  logic [9:0] group_index;
+  logic [GROUP_OFS_W-1:0] group_index;
   logic group_end;
   logic sb_end;
   logic at_summary;
@@ -161,7 +165,7 @@ module cfl_alloc_stream
   oob_t unit_oob;
   bslot_t unit_slot;
   logic [WBI_W-1:0] unit_reference;
-  logic [31:0] unit_word;
+  logic [SUMMARY_WORD_W-1:0] unit_word;
 
   // Assembly and ready group
   oob_t assembly_oob_r[DG_UNITS];
@@ -173,7 +177,7 @@ module cfl_alloc_stream
   logic [DIE_W-1:0] assembly_die_r;
   logic [TRACKER_W-1:0] assembly_tracker_r;
   logic assembly_summary_r;
-  logic [4:0] assembly_data_r;
+  logic [OPEN_UNITS_W-1:0] assembly_data_r;
   logic ready_valid_r;
   logic ready_summary_r;
   logic [SB_W-1:0] ready_sb_r;
@@ -213,14 +217,20 @@ module cfl_alloc_stream
     $error("cfl_alloc_stream takes map pages of one unit or of one plane page");
   end
 
+  // Form a summary word from a unit's kind and LBA
+  function automatic logic [SUMMARY_WORD_W-1:0] summary_word(input oob_kind_e kind,
+                                                             input logic [LBA_W-1:0] lba);
+    summary_word = {kind, (SUMMARY_WORD_W - $bits(oob_t))'(0), lba};
+  endfunction
+
   // Locate the write point
-  assign position = POSITION_W'(32'(plane_r) * UNITS_PER_PAGE + 32'(unit_r));
-  assign group_index = 10'(offset_r >> 10);
+  assign position = POSITION_W'(int'(plane_r) * UNITS_PER_PAGE + int'(unit_r));
+  assign group_index = GROUP_OFS_W'(offset_r >> GROUP_OFS_W);
   assign group_end = (plane_r == PLANE_W'(PLANES - 1)) && (unit_r == UNIT_W'(UNITS_PER_PAGE - 1));
   assign sb_end = offset_r == LAST_OFFSET;
-  assign at_summary = (offset_r[9:0] == 10'h3ff) || sb_end;
-  assign plane_page_summary = (offset_r[9:2] == 8'hff) ||
-      (offset_r[OFFSET_W-1:2] == LAST_OFFSET[OFFSET_W-1:2]);
+  assign at_summary = (offset_r[GROUP_OFS_W-1:0] == '1) || sb_end;
+  assign plane_page_summary = (offset_r[GROUP_OFS_W-1:UNIT_W] == '1) ||
+      (offset_r[OFFSET_W-1:UNIT_W] == LAST_OFFSET[OFFSET_W-1:UNIT_W]);
   assign group_started = open_r && ({plane_r, unit_r} != '0);
 
   // Choose what to place
@@ -270,7 +280,7 @@ module cfl_alloc_stream
       unit_reference = WBI_W'(map_mslot_r);
     end else if (place_map_first) begin
       unit_oob       = '{kind: OOB_MAP, lba: LBA_W'(i_map_segment)};
-      unit_slot      = '{pool: POOL_META, index: SLOT_IDX_W'({i_map_mslot, 2'd0})};
+      unit_slot      = '{pool: POOL_META, index: SLOT_IDX_W'({i_map_mslot, UNIT_W'(0)})};
       unit_reference = WBI_W'(i_map_mslot);
     end else if (place_data) begin
       unit_oob       = '{kind: OOB_DATA, lba: i_unit_lba};
@@ -279,7 +289,7 @@ module cfl_alloc_stream
     end
   end
 
-  assign unit_word = {unit_oob.kind, 3'd0, unit_oob.lba};
+  assign unit_word = summary_word(unit_oob.kind, unit_oob.lba);
 
   // Open a superblock when there is work for it
   assign o_open_req = i_active && !open_r && tracker_available &&
@@ -451,11 +461,11 @@ module cfl_alloc_stream
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_write         (place_real && !place_summary),
-      .i_write_offset  (offset_r[9:0]),
+      .i_write_offset  (offset_r[GROUP_OFS_W-1:0]),
       .i_write_word    (unit_word),
       .i_start         (place_summary),
-      .i_start_position(offset_r[9:0]),
-      .i_start_word    ({OOB_SUMMARY, 10'd0, sb_r, group_index}),
+      .i_start_position(offset_r[GROUP_OFS_W-1:0]),
+      .i_start_word    (summary_word(OOB_SUMMARY, LBA_W'({sb_r, group_index}))),
       .o_reading       (summary_reading),
       .o_summary_valid (o_summary_valid),
       .i_summary_ready (i_summary_ready),
@@ -505,7 +515,7 @@ module cfl_alloc_stream
         if (moving) begin
           assembly_full_r <= 1'b0;
         end
-        assembly_data_r <= assembly_data_r + 5'(place_data && !i_unit_redo);
+        assembly_data_r <= assembly_data_r + OPEN_UNITS_W'(place_data && !i_unit_redo);
       end
       if (moving) begin
         ready_valid_r   <= 1'b1;
@@ -523,10 +533,10 @@ module cfl_alloc_stream
       end else if (place_map_first && MAP_PAGE_WHOLE) begin
         map_active_r <= 1'b1;
         map_forced_r <= i_map_forced;
-        map_unit_r   <= 2'd1;
+        map_unit_r   <= UNIT_W'(1);
       end else if (place_map_rest) begin
         map_unit_r <= map_unit_r + 1'b1;
-        if (map_unit_r == 2'd3) begin
+        if (map_unit_r == UNIT_W'(UNITS_PER_PAGE - 1)) begin
           map_active_r <= 1'b0;
         end
       end
@@ -548,7 +558,7 @@ module cfl_alloc_stream
 
 `ifndef SYNTHESIS
   logic [SB_W-1:0] issued_sb_r;
-  logic [31:0] issued_group_r;
+  int issued_group_r;
   logic issued_any_r;
 
   always_ff @(posedge i_clk) begin
@@ -557,15 +567,14 @@ module cfl_alloc_stream
     end else if (i_group_pop) begin
       issued_any_r   <= 1'b1;
       issued_sb_r    <= ready_sb_r;
-      issued_group_r <= 32'(ready_page_r) * DIES + 32'(ready_die_r);
+      issued_group_r <= int'(ready_page_r) * DIES + int'(ready_die_r);
     end
   end
 
   // Programs of one superblock leave in placement order
   a_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_group_pop && issued_any_r && ready_sb_r == issued_sb_r |->
-      32'(ready_page_r) * DIES + 32'(ready_die_r) == issued_group_r + 1)
+      i_group_pop && issued_any_r && ready_sb_r == issued_sb_r |->      int'(ready_page_r) * DIES + int'(ready_die_r) == issued_group_r + 1)
   else $error("cfl_alloc_stream %0d: die group issued out of placement order", STREAM);
 
   a_group_first :

@@ -6,7 +6,8 @@ module cfl_alloc_track
     parameter int TRACKERS = 4,
     parameter int UNITS = 512,
     parameter int DG_UNITS = 8,
-    localparam int TRACKER_W = $clog2(TRACKERS)
+    localparam int TRACKER_W = $clog2(TRACKERS),
+    localparam int RETIRE_END_W = $clog2(UNITS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,13 +52,13 @@ module cfl_alloc_track
     input  logic                                  i_close_ready,
     output logic                                  o_retire_valid,
     output logic [        SB_W-1:0]               o_retire_sb,
-    output logic [            17:0]               o_retire_end,
+    output logic [RETIRE_END_W-1:0]               o_retire_end,
     output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
     output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
     input  logic                                  i_retire_ready
 );
 
-  localparam int PENDING_W = 8;
+  localparam int PENDING_W = $clog2(UNITS / DG_UNITS + 1);
   localparam int OWED_W = WBI_W + 1;
   localparam int PARKED_W = GID_W + 1;
   localparam int ISSUED_W = $clog2(UNITS / DG_UNITS + 1);
@@ -115,7 +116,7 @@ module cfl_alloc_track
   assign retire_tracker = first_set(retire_candidate);
   assign o_retire_valid = |retire_candidate;
   assign o_retire_sb = sb_r[retire_tracker];
-  assign o_retire_end = 18'(issued_r[retire_tracker]) * 18'(DG_UNITS);
+  assign o_retire_end = RETIRE_END_W'(issued_r[retire_tracker]) * RETIRE_END_W'(DG_UNITS);
   assign o_retire_fail_valid = fail_listed_r[retire_tracker];
   assign o_retire_fail_group = fail_group_r[retire_tracker];
 
@@ -197,8 +198,8 @@ module cfl_alloc_track
   end
 
 `ifndef SYNTHESIS
-  logic [31:0] placed_units_r[TRACKERS];
-  logic [31:0] done_groups_r [TRACKERS];
+  int placed_units_r[TRACKERS];
+  int done_groups_r [TRACKERS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,8 +213,8 @@ module cfl_alloc_track
           placed_units_r[t] <= '0;
           done_groups_r[t]  <= '0;
         end else begin
-          placed_units_r[t] <= placed_units_r[t] + 32'(i_place && writing[t]);
-          done_groups_r[t]  <= done_groups_r[t] + 32'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
+          placed_units_r[t] <= placed_units_r[t] + int'(i_place && writing[t]);
+          done_groups_r[t]  <= done_groups_r[t] + int'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
         end
       end
     end
@@ -230,8 +231,8 @@ module cfl_alloc_track
   a_retire_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       retire_take |-> done_groups_r[retire_tracker] * DG_UNITS == placed_units_r[retire_tracker] &&
-      32'(issued_r[retire_tracker]) != 0 &&
-      32'(issued_r[retire_tracker]) * DG_UNITS <= placed_units_r[retire_tracker])
+      int'(issued_r[retire_tracker]) != 0 &&
+      int'(issued_r[retire_tracker]) * DG_UNITS <= placed_units_r[retire_tracker])
   else
     $error(
         "cfl_alloc_track %0d: superblock %0d retired with work outstanding", STREAM, o_retire_sb
@@ -242,7 +243,7 @@ module cfl_alloc_track
   always_comb begin
     fails_issued = 1'b1;
     for (int k = 0; k < RETIRE_FAILS; k++) begin
-      if (o_retire_fail_valid[k] && (32'(o_retire_fail_group[k]) >= 32'(issued_r[retire_tracker])))
+      if (o_retire_fail_valid[k] && (int'(o_retire_fail_group[k]) >= int'(issued_r[retire_tracker])))
       begin
         fails_issued = 1'b0;
       end

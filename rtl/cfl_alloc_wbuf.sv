@@ -2,7 +2,9 @@
 module cfl_alloc_wbuf
   import cfl_pkg::*;
 #(
-    parameter int TRACKER_W = 2
+    parameter int DG_UNITS = 16,
+    parameter int TRACKER_W = 2,
+    localparam int OPEN_UNITS_W = $clog2(DG_UNITS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,17 +33,17 @@ module cfl_alloc_wbuf
     input  logic     [WBI_W-1:0] i_answer_wbi,
 
     // Entries to the host stream
-    output logic                 o_feed_valid,
-    input  logic                 i_feed_ready,
-    output logic [    WBI_W-1:0] o_feed_wbi,
-    output logic [    LBA_W-1:0] o_feed_lba,
-    output logic [  HSLOT_W-1:0] o_feed_slot,
-    output logic                 o_feed_pad,
-    output logic                 o_feed_redo,
-    input  ppa_t                 i_feed_ppa,
-    input  logic [TRACKER_W-1:0] i_feed_tracker,
-    input  logic [          4:0] i_open_data_units,
-    output logic                 o_pad_open_group,
+    output logic                    o_feed_valid,
+    input  logic                    i_feed_ready,
+    output logic [       WBI_W-1:0] o_feed_wbi,
+    output logic [       LBA_W-1:0] o_feed_lba,
+    output logic [     HSLOT_W-1:0] o_feed_slot,
+    output logic                    o_feed_pad,
+    output logic                    o_feed_redo,
+    input  ppa_t                    i_feed_ppa,
+    input  logic [   TRACKER_W-1:0] i_feed_tracker,
+    input  logic [OPEN_UNITS_W-1:0] i_open_data_units,
+    output logic                    o_pad_open_group,
 
     // Program done per host unit
     input  logic             i_programmed_valid,
@@ -212,7 +214,7 @@ module cfl_alloc_wbuf
   // Prefetch entries for the host stream. An entry placed again reads the
   // RAM ahead of new entries.
   assign feed_count = feed_wr_r - feed_rd_r;
-  assign fetch = (fetch_r != head_r) && ((32'(feed_count) + 32'(fetch_valid_r)) < FEED_DEPTH) &&
+  assign fetch = (fetch_r != head_r) && ((int'(feed_count) + int'(fetch_valid_r)) < FEED_DEPTH) &&
       !redo_lookup_valid_r;
   assign feed_head = feed_mem_r[feed_rd_r[FEED_PTR_W-2:0]];
 
@@ -231,8 +233,8 @@ module cfl_alloc_wbuf
   );
 
   assign redo_feed_count = redo_feed_wr_r - redo_feed_rd_r;
-  assign redo_pop = (redo_rd_r != redo_wr_r) && ((32'(redo_feed_count) +
-      32'(redo_lookup_valid_r) + 32'(redo_fetch_valid_r)) < REDO_FEED_DEPTH);
+  assign redo_pop = (redo_rd_r != redo_wr_r) && ((int'(redo_feed_count) +
+      int'(redo_lookup_valid_r) + int'(redo_fetch_valid_r)) < REDO_FEED_DEPTH);
   assign redo_head = redo_feed_r[redo_feed_rd_r[REDO_FEED_PTR_W-2:0]];
 
   always_ff @(posedge i_clk) begin
@@ -381,7 +383,7 @@ module cfl_alloc_wbuf
   // Build CAS requests in a short pipeline with a credit on the output queue
   assign cas_count = cas_wr_r - cas_rd_r;
   assign ready_pop = (ready_rd_r != ready_wr_r) &&
-      ((32'(cas_count) + 32'(lookup_valid_r) + 32'(assemble_valid_r)) < CAS_DEPTH);
+      ((int'(cas_count) + int'(lookup_valid_r) + int'(assemble_valid_r)) < CAS_DEPTH);
   assign cas_pop = o_acas_valid && i_acas_ready;
   assign o_acas_valid = cas_count != '0;
   assign o_acas = cas_mem_r[cas_rd_r[CAS_PTR_W-2:0]];
@@ -502,14 +504,14 @@ module cfl_alloc_wbuf
   // Commits, programs and answers
   a_commit_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit_q_valid_r |-> (32'(commit_distance) < 32'(used)) &&
+      commit_q_valid_r |-> (int'(commit_distance) < int'(used)) &&
       !committed_r[commit_q_wbi_r])
   else
     $error("cfl_alloc_wbuf: commit of entry %0d not allocated or committed twice", commit_q_wbi_r);
 
   a_programmed_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      programmed_take |-> (32'(programmed_distance) < 32'(placed_count)) &&
+      programmed_take |-> (int'(programmed_distance) < int'(placed_count)) &&
       !programmed_r[mark_wbi_r])
   else $error("cfl_alloc_wbuf: program done for entry %0d not placed or done twice", mark_wbi_r);
 
@@ -534,11 +536,11 @@ module cfl_alloc_wbuf
   else $error("cfl_alloc_wbuf: CAS-ready queue overflow");
 
   a_cas_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cas_count) <= CAS_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cas_count) <= CAS_DEPTH)
   else $error("cfl_alloc_wbuf: CAS queue overflow");
 
   a_feed_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(feed_count) <= FEED_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(feed_count) <= FEED_DEPTH)
   else $error("cfl_alloc_wbuf: feed queue overflow");
 
   a_feed_in_order :
@@ -549,12 +551,12 @@ module cfl_alloc_wbuf
   // Entries placed again
   a_redo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (redo_wr_r - redo_rd_r) <= PTR_W'(WB_ENTRIES) && 32'(redo_feed_count) <= REDO_FEED_DEPTH)
+      (redo_wr_r - redo_rd_r) <= PTR_W'(WB_ENTRIES) && int'(redo_feed_count) <= REDO_FEED_DEPTH)
   else $error("cfl_alloc_wbuf: re-placement queue overflow");
 
   a_redo_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_redo_valid |-> (32'(redo_distance) < 32'(placed_count)) && !programmed_r[i_redo_wbi] &&
+      i_redo_valid |-> (int'(redo_distance) < int'(placed_count)) && !programmed_r[i_redo_wbi] &&
       !freed_r[i_redo_wbi])
   else $error("cfl_alloc_wbuf: entry %0d placed again but not placed or already done", i_redo_wbi);
 

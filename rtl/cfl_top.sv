@@ -79,8 +79,6 @@ module cfl_top
   logic                          sweep_done_map;
   logic                          sweep_done_alloc;
   logic                          sweep_done_fsch;
-  logic        [           10:0] free_count;
-  logic        [           10:0] retired_count;
 
   // Unit requests and responses
   logic                          ureq_valid;
@@ -164,7 +162,6 @@ module cfl_top
   logic                          evt_prog_host;
   logic                          evt_prog_map;
   logic                          evt_prog_summary;
-  logic        [            4:0] evt_prog_pad_units;
   logic                          evt_erase;
   logic                          evt_prog_fail;
   logic                          evt_erase_fail;
@@ -218,7 +215,6 @@ module cfl_top
   logic        [   ECOUNT_W-1:0] sb_closed_ecount;
   logic                          sb_retire_valid;
   logic        [       SB_W-1:0] sb_retire_sb;
-  logic        [           17:0] sb_retire_end;
   logic                          vcount_valid;
   logic        [       SB_W-1:0] vcount_sb;
   logic        [   VCOUNT_W-1:0] vcount;
@@ -231,8 +227,6 @@ module cfl_top
   logic        [       SB_W-1:0] vanswer_sb;
   logic        [   VCOUNT_W-1:0] vanswer_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [            5:0] credit_add;
-  logic        [            1:0] credit_sub;
   logic                          gc_hold_host;
   logic                          gc_pad;
   logic                          reloc_valid;
@@ -415,9 +409,17 @@ module cfl_top
       .o_gsum_mslot       (gsum_mslot)
   );
 
+  // Allocator outputs sized by the geometry
+  logic [$clog2(SUPERBLOCKS + 1)-1:0] free_count;
+  logic [$clog2(SUPERBLOCKS + 1)-1:0] retired_count;
+  logic [$clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1)-1:0] sb_retire_end;
+  logic [$clog2(STREAMS + 1)-1:0] credit_add;
+  logic [$clog2(STREAMS)-1:0] credit_sub;
+  logic [$clog2(MAX_PLANES * UNITS_PER_PAGE + 1)-1:0] evt_prog_pad_units;
+
   // Failed die groups of a retired superblock, which the collector does not take yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RETIRE_FAILS-1:0]               sb_retire_fail_valid;
+  logic [RETIRE_FAILS-1:0] sb_retire_fail_valid;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] sb_retire_fail_group;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -431,7 +433,6 @@ module cfl_top
       .SEG_ENTRIES   (SEG_ENTRIES),
       .SEGMENTS      (SEGMENTS),
       .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
-      .HOST_MAP_EN   (HOST_MAP_EN),
       .COLD_STREAM_EN(COLD_STREAM_EN)
   ) u_alloc (
       .i_clk                 (i_clk),
