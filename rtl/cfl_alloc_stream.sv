@@ -159,6 +159,7 @@ module cfl_alloc_stream
   logic place_summary;
   logic place_map_rest;
   logic place_pad;
+  logic data_waiting;
   logic place_map_first;
   logic place_data;
   logic place_any;
@@ -233,7 +234,10 @@ module cfl_alloc_stream
       (offset_r[OFFSET_W-1:UNIT_W] == LAST_OFFSET[OFFSET_W-1:UNIT_W]);
   assign group_started = open_r && ({plane_r, unit_r} != '0);
 
-  // Choose what to place
+  // Choose what to place. A die group asked to be padded takes the units
+  // that are ready first and pad units only while none is, because a pad
+  // placed ahead of a waiting unit only adds write amplification and pacing
+  // credit.
   assign moving = assembly_full_r && !ready_valid_r;
   assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
   assign map_needs_pad = MAP_PAGE_WHOLE && ((unit_r != '0) || plane_page_summary);
@@ -241,12 +245,13 @@ module cfl_alloc_stream
   assign live_room = room && !write_failed;
   assign place_summary = live_room && at_summary && !summary_busy_r;
   assign place_map_rest = live_room && !at_summary && map_active_r;
+  assign data_waiting = i_unit_valid && !i_unit_hold;
   assign place_pad = live_room && !at_summary && !map_active_r &&
-      (pad_pending_r || (i_map_valid && map_needs_pad));
-  assign place_map_first = live_room && !at_summary && !map_active_r && !pad_pending_r &&
-      i_map_valid && !map_needs_pad;
-  assign data_slot = live_room && !at_summary && !map_active_r && !pad_pending_r && !i_map_valid &&
-      !i_unit_hold;
+      ((i_map_valid && map_needs_pad) || (pad_pending_r && !i_map_valid && !data_waiting));
+  assign place_map_first = live_room && !at_summary && !map_active_r && i_map_valid &&
+      !map_needs_pad;
+  assign data_slot = live_room && !at_summary && !map_active_r && !i_map_valid && !i_unit_hold &&
+      (!pad_pending_r || i_unit_valid);
   assign place_data = data_slot && i_unit_valid;
   assign place_real = place_summary || place_map_rest || place_pad || place_map_first || place_data;
   assign o_map_ready = place_map_first;
@@ -604,6 +609,12 @@ module cfl_alloc_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_void |-> failed[tracker_r] && !place_real)
   else $error("cfl_alloc_stream %0d: void unit in a live superblock", STREAM);
+
+  // Padding
+  a_pad_after_ready_units :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_pad && !(i_map_valid && map_needs_pad) |-> !i_map_valid && !data_waiting)
+  else $error("cfl_alloc_stream %0d: pad placed ahead of a waiting unit", STREAM);
 
   // Map pages
   a_map_page_whole :
