@@ -137,7 +137,7 @@ module cfl_alloc
   localparam int GC_STREAM = 1;
   localparam int COLD_STREAM = COLD_STREAM_EN ? 2 : GC_STREAM;
   localparam int MAP_STREAM = STREAMS_USED - 1;
-  localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(3);
+  localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(STREAMS - 1);
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int DG_UNITS = PLANES * UNITS_PER_PAGE;
