@@ -10,23 +10,24 @@ module cfl_alloc
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
-    // Every unit takes the whole parameter set
-    /* verilator lint_off UNUSEDPARAM */
-    parameter bit HOST_MAP_EN = 1,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter bit COLD_STREAM_EN = 1
+    parameter bit COLD_STREAM_EN = 1,
+    localparam int POOL_COUNT_W = $clog2(SUPERBLOCKS + 1),
+    localparam int RETIRE_END_W = $clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1),
+    localparam int CREDIT_ADD_W = $clog2(STREAMS + 1),
+    localparam int CREDIT_SUB_W = $clog2(STREAMS),
+    localparam int PAD_UNITS_W = $clog2(MAX_PLANES * UNITS_PER_PAGE + 1)
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // Only the GC reserve concerns the allocator
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t        i_cfg,
+    input  cfg_t                    i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        o_sweep_done,
-    input  logic        i_flash_live,
-    output logic        o_read_only,
-    output logic [10:0] o_free_count,
-    output logic [10:0] o_retired_count,
+    output logic                    o_sweep_done,
+    input  logic                    i_flash_live,
+    output logic                    o_read_only,
+    output logic [POOL_COUNT_W-1:0] o_free_count,
+    output logic [POOL_COUNT_W-1:0] o_retired_count,
 
     // Write buffer
     input  logic               i_wba_valid,
@@ -82,54 +83,69 @@ module cfl_alloc
     // Metadata out stream
     output logic                   o_mout_tvalid,
     input  logic                   i_mout_tready,
-    output logic [          127:0] o_mout_tdata,
+    output logic [     BEAT_W-1:0] o_mout_tdata,
     output logic                   o_mout_tlast,
     output logic [META_SLOT_W-1:0] o_mout_tdest,
 
     // GC
-    input  logic                       i_gc_hold_host,
-    input  logic                       i_gc_pad,
-    output logic                       o_sb_closed_valid,
-    output logic        [    SB_W-1:0] o_sb_closed_sb,
-    output logic        [ECOUNT_W-1:0] o_sb_closed_ecount,
-    output logic                       o_sb_retire_valid,
-    output logic        [    SB_W-1:0] o_sb_retire_sb,
-    output logic        [        17:0] o_sb_retire_end,
-    output logic                       o_vcount_valid,
-    output logic        [    SB_W-1:0] o_vcount_sb,
-    output logic        [VCOUNT_W-1:0] o_vcount,
-    output logic        [         5:0] o_credit_add,
-    output logic        [         1:0] o_credit_sub,
-    input  logic                       i_reloc_valid,
-    output logic                       o_reloc_ready,
-    input  reloc_req_t                 i_reloc,
-    output logic                       o_reloc_evt_valid,
-    output reloc_evt_t                 o_reloc_evt,
-    input  logic                       i_release_valid,
-    output logic                       o_release_ready,
-    input  sb_release_t                i_release,
-    input  logic                       i_clear_count_valid,
-    input  logic        [    SB_W-1:0] i_clear_count_sb,
+    input  logic                                         i_gc_hold_host,
+    input  logic                                         i_gc_pad,
+    output logic                                         o_sb_closed_valid,
+    output logic        [        SB_W-1:0]               o_sb_closed_sb,
+    output logic        [    ECOUNT_W-1:0]               o_sb_closed_ecount,
+    output logic                                         o_sb_retire_valid,
+    output logic        [        SB_W-1:0]               o_sb_retire_sb,
+    output logic        [RETIRE_END_W-1:0]               o_sb_retire_end,
+    output logic        [RETIRE_FAILS-1:0]               o_sb_retire_fail_valid,
+    output logic        [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_sb_retire_fail_group,
+    output logic                                         o_vcount_valid,
+    output logic        [        SB_W-1:0]               o_vcount_sb,
+    output logic        [    VCOUNT_W-1:0]               o_vcount,
+    input  logic                                         i_vquery_valid,
+    output logic                                         o_vquery_ready,
+    input  logic        [        SB_W-1:0]               i_vquery_sb,
+    output logic                                         o_vanswer_valid,
+    output logic        [        SB_W-1:0]               o_vanswer_sb,
+    output logic        [    VCOUNT_W-1:0]               o_vanswer_count,
+    output logic        [CREDIT_ADD_W-1:0]               o_credit_add,
+    output logic        [CREDIT_SUB_W-1:0]               o_credit_sub,
+    input  logic                                         i_reloc_valid,
+    output logic                                         o_reloc_ready,
+    input  reloc_req_t                                   i_reloc,
+    output logic                                         o_reloc_evt_valid,
+    output reloc_evt_t                                   o_reloc_evt,
+    input  logic                                         i_release_valid,
+    output logic                                         o_release_ready,
+    input  sb_release_t                                  i_release,
+    input  logic                                         i_clear_count_valid,
+    input  logic        [        SB_W-1:0]               i_clear_count_sb,
 
     // Events
-    output logic       o_evt_prog_host,
-    output logic       o_evt_prog_gc,
-    output logic       o_evt_prog_map,
-    output logic       o_evt_prog_summary,
-    output logic [4:0] o_evt_prog_pad_units,
-    output logic       o_evt_erase,
-    output logic       o_evt_prog_fail,
-    output logic       o_evt_erase_fail,
-    output logic       o_evt_retired
+    output logic                   o_evt_prog_host,
+    output logic                   o_evt_prog_gc,
+    output logic                   o_evt_prog_map,
+    output logic                   o_evt_prog_summary,
+    output logic [PAD_UNITS_W-1:0] o_evt_prog_pad_units,
+    output logic                   o_evt_erase,
+    output logic                   o_evt_prog_fail,
+    output logic                   o_evt_erase_fail,
+    output logic                   o_evt_retired
 );
 
-  localparam int STREAMS_USED = COLD_STREAM_EN ? 3 : 2;
+  localparam int STREAMS_USED = COLD_STREAM_EN ? 4 : 3;
   localparam int HOST_STREAM = 0;
   localparam int GC_STREAM = 1;
-  localparam int COLD_STREAM = STREAMS_USED - 1;
+  localparam int COLD_STREAM = COLD_STREAM_EN ? 2 : GC_STREAM;
+  localparam int MAP_STREAM = STREAMS_USED - 1;
+  localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(STREAMS - 1);
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int DG_UNITS = PLANES * UNITS_PER_PAGE;
+  localparam int OPEN_UNITS_W = $clog2(DG_UNITS + 1);
+
+  if ($clog2(SUPERBLOCKS) > SB_W) begin : g_bad_superblocks
+    $error("cfl_alloc: %0d superblocks do not fit the PPA superblock field", SUPERBLOCKS);
+  end
 
   logic active;
 
@@ -156,7 +172,7 @@ module cfl_alloc
   logic [GC_PEND_W-1:0] placed_tag_r;
   ppa_t placed_ppa_r;
 
-  // Only the host stream takes entries and only the GC stream takes map
+  // Only the host stream takes entries and only the map stream takes map
   // pages, so parts of these per-stream signals stay unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic [STREAMS_USED-1:0] open_req;
@@ -164,14 +180,16 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] unit_ready;
   ppa_t [STREAMS_USED-1:0] unit_ppa;
   logic [STREAMS_USED-1:0][TRACKER_W-1:0] unit_tracker;
-  logic [STREAMS_USED-1:0][4:0] open_data_units;
+  logic [STREAMS_USED-1:0][OPEN_UNITS_W-1:0] open_data_units;
   logic [STREAMS_USED-1:0] placed;
   logic [STREAMS_USED-1:0] placed_data;
+  logic [STREAMS_USED-1:0] placed_forced;
   logic [STREAMS_USED-1:0] map_ready;
   logic [STREAMS_USED-1:0] map_place_valid;
   logic [STREAMS_USED-1:0][SEG_W-1:0] map_place_segment;
   logic [STREAMS_USED-1:0][META_SLOT_W-1:0] map_place_mslot;
   ppa_t [STREAMS_USED-1:0] map_place_ppa;
+  logic [STREAMS_USED-1:0] map_place_forced;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SB_W-1:0] open_sb;
   logic [STREAMS_USED-1:0] group_valid;
@@ -189,6 +207,7 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] summary_ready;
   logic [STREAMS_USED-1:0][BEAT_W-1:0] summary_data;
   logic [STREAMS_USED-1:0] summary_last;
+  logic [STREAMS_USED-1:0][META_SLOT_W-1:0] summary_mslot;
   logic [STREAMS_USED-1:0] summary_accepted;
   logic [STREAMS_USED-1:0] close_valid;
   logic [STREAMS_USED-1:0][SB_W-1:0] close_sb;
@@ -196,7 +215,9 @@ module cfl_alloc
   logic closed_ready;
   logic [STREAMS_USED-1:0] retire_valid;
   logic [STREAMS_USED-1:0][SB_W-1:0] retire_sb;
-  logic [STREAMS_USED-1:0][17:0] retire_end;
+  logic [STREAMS_USED-1:0][RETIRE_END_W-1:0] retire_end;
+  logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0] retire_fail_valid;
+  logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
   logic [STREAMS_USED-1:0] retire_ready;
   logic [STREAMS_USED*TRACKERS-1:0] drained;
 
@@ -205,10 +226,12 @@ module cfl_alloc
   logic mout_map_ready;
   logic [SEG_W-1:0] mout_map_segment;
   logic [META_SLOT_W-1:0] mout_map_mslot;
+  logic mout_map_forced;
   logic map_valid;
   logic [SEG_W-1:0] map_segment;
   logic [META_SLOT_W-1:0] map_mslot;
   logic map_pad;
+  logic map_forced;
   logic map_done_valid;
   logic [META_SLOT_W-1:0] map_done_mslot;
   ppa_t map_done_ppa;
@@ -233,6 +256,10 @@ module cfl_alloc
   logic [TRACKER_W-1:0] done_tracker;
   logic done_summary;
   logic done_park;
+  logic done_failed;
+  logic [PAGE_W-1:0] done_page;
+  logic [DIE_W-1:0] done_die;
+  logic [DGROUP_W-1:0] done_group;
   logic replayed_valid;
   logic [STREAM_W-1:0] replayed_stream;
   logic [TRACKER_W-1:0] replayed_tracker;
@@ -253,18 +280,23 @@ module cfl_alloc
   logic [DIE_W-1:0] padp_die_r;
   logic retire_valid_r;
   logic [SB_W-1:0] retire_sb_r;
-  logic [17:0] retire_end_r;
+  logic [RETIRE_END_W-1:0] retire_end_r;
+  logic [RETIRE_FAILS-1:0] retire_fail_valid_r;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group_r;
   logic hold_host_r;
   logic gc_pad_r;
-  logic [5:0] credit_add_nxt;
-  logic [1:0] credit_sub_nxt;
-  logic [5:0] credit_add_r;
-  logic [1:0] credit_sub_r;
+  logic [CREDIT_ADD_W-1:0] credit_add_nxt;
+  logic [CREDIT_SUB_W-1:0] credit_sub_nxt;
+  logic [CREDIT_ADD_W-1:0] credit_add_r;
+  logic [CREDIT_SUB_W-1:0] credit_sub_r;
   logic [SB_W-1:0] closing_sb;
+  prog_req_t prog;
+  logic [$clog2(SUPERBLOCKS)-1:0] sweep_index;
 
   assign o_sweep_done = active;
 
   cfl_alloc_wbuf #(
+      .DG_UNITS (DG_UNITS),
       .TRACKER_W(TRACKER_W)
   ) u_wbuf (
       .i_clk             (i_clk),
@@ -362,10 +394,13 @@ module cfl_alloc
     end
   end
 
-  // Streams: host, GC and, when present, cold
+  // Streams: host, GC, cold when present, and map. The map stream has its
+  // own summary slot.
   for (genvar s = 0; s < STREAMS_USED; s++) begin : g_stream
     localparam bit IS_HOST = s == HOST_STREAM;
-    localparam bit IS_GC = s == GC_STREAM;
+    localparam bit IS_MAP = s == MAP_STREAM;
+    localparam int STREAM_ID = IS_MAP ? int'(MAP_STREAM_ID) : s;
+    localparam int SUMMARY_MSLOT = IS_MAP ? MSLOT_MAP_SUMMARY : MSLOT_SUMMARY_BASE + s;
 
     logic stream_unit_valid;
     logic [WBI_W-1:0] stream_unit_reference;
@@ -380,7 +415,7 @@ module cfl_alloc
         stream_unit_lba       = feed_lba;
         stream_unit_slot      = '{pool: POOL_HOST, index: feed_slot};
       end else begin
-        stream_unit_valid     = i_reloc_valid && (reloc_stream == STREAM_W'(s));
+        stream_unit_valid     = !IS_MAP && i_reloc_valid && (reloc_stream == STREAM_W'(s));
         stream_unit_reference = i_reloc.tag;
         stream_unit_lba       = i_reloc.lba;
         stream_unit_slot      = '{pool: POOL_GC, index: SLOT_IDX_W'(i_reloc.gslot)};
@@ -388,7 +423,8 @@ module cfl_alloc
     end
 
     cfl_alloc_stream #(
-        .STREAM        (s),
+        .STREAM        (STREAM_ID),
+        .SUMMARY_MSLOT (SUMMARY_MSLOT),
         .DIES          (DIES),
         .PLANES        (PLANES),
         .PAGES         (PAGES),
@@ -414,16 +450,19 @@ module cfl_alloc
         .o_open_data_units     (open_data_units[s]),
         .o_placed              (placed[s]),
         .o_placed_data         (placed_data[s]),
-        .i_map_valid           (IS_GC && map_valid),
+        .i_map_valid           (IS_MAP && map_valid),
         .o_map_ready           (map_ready[s]),
         .i_map_segment         (map_segment),
         .i_map_mslot           (map_mslot),
-        .i_map_pad             (IS_GC && map_pad),
+        .i_map_pad             (IS_MAP && map_pad),
+        .i_map_forced          (map_forced),
+        .o_placed_forced       (placed_forced[s]),
         .o_map_place_valid     (map_place_valid[s]),
         .o_map_place_segment   (map_place_segment[s]),
         .o_map_place_mslot     (map_place_mslot[s]),
         .o_map_place_ppa       (map_place_ppa[s]),
-        .i_pad_open_group      (IS_HOST ? pad_open_group : gc_pad_r),
+        .o_map_place_forced    (map_place_forced[s]),
+        .i_pad_open_group      (IS_HOST ? pad_open_group : (!IS_MAP && gc_pad_r)),
         .i_pad_valid           (padp_valid_r),
         .i_pad_sb              (padp_sb_r),
         .i_pad_page            (padp_page_r),
@@ -443,11 +482,14 @@ module cfl_alloc
         .i_summary_ready       (summary_ready[s]),
         .o_summary_data        (summary_data[s]),
         .o_summary_last        (summary_last[s]),
+        .o_summary_mslot       (summary_mslot[s]),
         .i_summary_accepted    (summary_accepted[s]),
         .i_done_valid          (done_valid && (done_stream == STREAM_W'(s))),
         .i_done_tracker        (done_tracker),
         .i_done_summary        (done_summary),
         .i_done_park           (done_park),
+        .i_done_failed         (done_failed),
+        .i_done_group          (done_group),
         .i_replayed_valid      (replayed_valid && (replayed_stream == STREAM_W'(s))),
         .i_replayed_tracker    (replayed_tracker),
         .i_cas_owed_valid      (IS_HOST && cas_owed_valid),
@@ -463,19 +505,21 @@ module cfl_alloc
         .o_retire_valid        (retire_valid[s]),
         .o_retire_sb           (retire_sb[s]),
         .o_retire_end          (retire_end[s]),
+        .o_retire_fail_valid   (retire_fail_valid[s]),
+        .o_retire_fail_group   (retire_fail_group[s]),
         .i_retire_ready        (retire_ready[s])
     );
   end
 
-  // Count placed units for pacing. Relocations remove credit and every
-  // other unit adds it.
+  // Count placed units for pacing. Relocated data and the units of forced
+  // map pages remove credit, and every other unit adds it.
   always_comb begin
-    logic [5:0] add;
-    logic [1:0] sub;
+    logic [CREDIT_ADD_W-1:0] add;
+    logic [CREDIT_SUB_W-1:0] sub;
     add = '0;
     sub = '0;
     for (int s = 0; s < STREAMS_USED; s++) begin
-      if (s != HOST_STREAM && placed_data[s]) begin
+      if ((s != HOST_STREAM && placed_data[s]) || placed_forced[s]) begin
         sub = sub + 1'b1;
       end else if (placed[s]) begin
         add = add + 1'b1;
@@ -540,8 +584,10 @@ module cfl_alloc
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < STREAMS_USED; s++) begin
       if (retire_ready[s]) begin
-        retire_sb_r  <= retire_sb[s];
+        retire_sb_r <= retire_sb[s];
         retire_end_r <= retire_end[s];
+        retire_fail_valid_r <= retire_fail_valid[s];
+        retire_fail_group_r <= retire_fail_group[s];
       end
     end
   end
@@ -549,6 +595,11 @@ module cfl_alloc
   assign o_sb_retire_valid = retire_valid_r;
   assign o_sb_retire_sb = retire_sb_r;
   assign o_sb_retire_end = retire_end_r;
+  assign o_sb_retire_fail_valid = retire_fail_valid_r;
+  assign o_sb_retire_fail_group = retire_fail_group_r;
+
+  // Number die groups within the superblock
+  assign done_group = DGROUP_W'(int'(done_page) * DIES + int'(done_die));
 
   // Map pages leave on the metadata stream before they are placed
   cfl_alloc_mout #(
@@ -565,6 +616,7 @@ module cfl_alloc
       .o_summary_ready   (summary_ready),
       .i_summary_data    (summary_data),
       .i_summary_last    (summary_last),
+      .i_summary_mslot   (summary_mslot),
       .o_summary_accepted(summary_accepted),
       .o_mout_tvalid     (o_mout_tvalid),
       .i_mout_tready     (i_mout_tready),
@@ -574,7 +626,8 @@ module cfl_alloc
       .o_map_valid       (mout_map_valid),
       .i_map_ready       (mout_map_ready),
       .o_map_segment     (mout_map_segment),
-      .o_map_mslot       (mout_map_mslot)
+      .o_map_mslot       (mout_map_mslot),
+      .o_map_forced      (mout_map_forced)
   );
 
   // Map pages placed again after a failed program go ahead of new ones
@@ -585,18 +638,21 @@ module cfl_alloc
       .o_new_ready      (mout_map_ready),
       .i_new_segment    (mout_map_segment),
       .i_new_mslot      (mout_map_mslot),
+      .i_new_forced     (mout_map_forced),
       .i_redo_valid     (redo_map_valid),
       .i_redo_mslot     (redo_map_mslot),
       .i_redo_last      (redo_map_last),
       .o_map_valid      (map_valid),
-      .i_map_ready      (map_ready[GC_STREAM]),
+      .i_map_ready      (map_ready[MAP_STREAM]),
       .o_map_segment    (map_segment),
       .o_map_mslot      (map_mslot),
       .o_map_pad        (map_pad),
-      .i_place_valid    (map_place_valid[GC_STREAM]),
-      .i_place_segment  (map_place_segment[GC_STREAM]),
-      .i_place_mslot    (map_place_mslot[GC_STREAM]),
-      .i_place_ppa      (map_place_ppa[GC_STREAM]),
+      .o_map_forced     (map_forced),
+      .i_place_valid    (map_place_valid[MAP_STREAM]),
+      .i_place_segment  (map_place_segment[MAP_STREAM]),
+      .i_place_mslot    (map_place_mslot[MAP_STREAM]),
+      .i_place_forced   (map_place_forced[MAP_STREAM]),
+      .i_place_ppa      (map_place_ppa[MAP_STREAM]),
       .i_done_valid     (map_done_valid),
       .i_done_mslot     (map_done_mslot),
       .i_done_ppa       (map_done_ppa),
@@ -605,6 +661,14 @@ module cfl_alloc
       .o_wbk_done_valid (o_wbk_done_valid),
       .o_wbk_done       (o_wbk_done)
   );
+
+  // Number the map stream 3 on its programs, with or without the cold stream
+  always_comb begin
+    o_prog = prog;
+    if (prog.stream == STREAM_W'(MAP_STREAM)) begin
+      o_prog.stream = MAP_STREAM_ID;
+    end
+  end
 
   // Program issue
   cfl_alloc_prog #(
@@ -628,7 +692,7 @@ module cfl_alloc
       .o_group_discard   (group_popped_discard),
       .o_prog_valid      (o_prog_valid),
       .i_prog_ready      (i_prog_ready),
-      .o_prog            (o_prog),
+      .o_prog            (prog),
       .o_record_valid    (record_valid),
       .o_record_discard  (record_discard),
       .o_record_gid      (record_gid),
@@ -680,6 +744,9 @@ module cfl_alloc
       .o_done_tracker      (done_tracker),
       .o_done_summary      (done_summary),
       .o_done_park         (done_park),
+      .o_done_failed       (done_failed),
+      .o_done_page         (done_page),
+      .o_done_die          (done_die),
       .o_replayed_valid    (replayed_valid),
       .o_replayed_stream   (replayed_stream),
       .o_replayed_tracker  (replayed_tracker),
@@ -708,6 +775,7 @@ module cfl_alloc
   // Pool, erases and counts
   cfl_alloc_sb #(
       .STREAMS_USED  (STREAMS_USED),
+      .RESERVE_W     ($bits(i_cfg.gc_reserve)),
       .DIES          (DIES),
       .PLANES        (PLANES),
       .PAGES         (PAGES),
@@ -736,14 +804,7 @@ module cfl_alloc
       .o_sb_closed_valid (o_sb_closed_valid),
       .o_sb_closed_sb    (o_sb_closed_sb),
       .o_sb_closed_ecount(o_sb_closed_ecount),
-      .i_vdelta_valid    (i_vdelta_valid),
-      .o_vdelta_ready    (o_vdelta_ready),
-      .i_vdelta          (i_vdelta),
-      .i_clear_valid     (i_clear_count_valid),
-      .i_clear_sb        (i_clear_count_sb),
-      .o_vcount_valid    (o_vcount_valid),
-      .o_vcount_sb       (o_vcount_sb),
-      .o_vcount          (o_vcount),
+      .o_sweep_index     (sweep_index),
       .o_erase_valid     (o_erase_valid),
       .i_erase_ready     (i_erase_ready),
       .o_erase           (o_erase),
@@ -754,13 +815,45 @@ module cfl_alloc
       .o_evt_retired     (o_evt_retired)
   );
 
+  // Valid counts
+  cfl_alloc_count #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+  ) u_count (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sweep        (!active),
+      .i_sweep_index  (sweep_index),
+      .i_vdelta_valid (i_vdelta_valid),
+      .o_vdelta_ready (o_vdelta_ready),
+      .i_vdelta       (i_vdelta),
+      .i_clear_valid  (i_clear_count_valid),
+      .i_clear_sb     (i_clear_count_sb),
+      .o_vcount_valid (o_vcount_valid),
+      .o_vcount_sb    (o_vcount_sb),
+      .o_vcount       (o_vcount),
+      .i_vquery_valid (i_vquery_valid),
+      .o_vquery_ready (o_vquery_ready),
+      .i_vquery_sb    (i_vquery_sb),
+      .o_vanswer_valid(o_vanswer_valid),
+      .o_vanswer_sb   (o_vanswer_sb),
+      .o_vanswer_count(o_vanswer_count),
+      .i_release_take (i_release_valid && o_release_ready),
+      .i_release_sb   (i_release.sb)
+  );
+
 `ifndef SYNTHESIS
   localparam int RELOC_TAGS = 2 ** GC_PEND_W;
-  localparam logic [1:0] TAG_FREE = 2'd0;
-  localparam logic [1:0] TAG_PLACED = 2'd1;
-  localparam logic [1:0] TAG_TAKEN = 2'd2;
+  typedef enum logic [1:0] {
+    TAG_FREE,
+    TAG_PLACED,
+    TAG_TAKEN
+  } tag_state_e;
 
-  logic [1:0] tag_state_r[RELOC_TAGS];
+  tag_state_e tag_state_r[RELOC_TAGS];
 
   // Follow each relocation tag through placed, taken and done
   always_ff @(posedge i_clk) begin
@@ -817,9 +910,28 @@ module cfl_alloc
   else $error("cfl_alloc: release changed before it was taken");
 
   // Pacing counts
+  int forced_placed_r;
+  int units_placed_r;
+
+  always_ff @(posedge i_clk) begin
+    forced_placed_r <= $countones(placed_forced);
+    units_placed_r  <= $countones(placed);
+  end
+
+  a_credit_every_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(o_credit_add) + int'(o_credit_sub) == units_placed_r)
+  else $error("cfl_alloc: placed units and pacing credit disagree");
+
   a_credit_sub_relocations :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_sub == 2'(placed_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(o_credit_sub) == int'(placed_valid_r) + forced_placed_r)
   else $error("cfl_alloc: relocation credit does not match the relocations placed");
+
+  a_forced_in_map_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (placed_forced & ~(STREAMS_USED'(1) << MAP_STREAM)) == '0)
+  else $error("cfl_alloc: forced map page placed outside the map stream");
 `endif
 
 endmodule

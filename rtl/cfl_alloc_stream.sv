@@ -3,13 +3,16 @@ module cfl_alloc_stream
   import cfl_pkg::*;
 #(
     parameter int STREAM = 0,
+    parameter int SUMMARY_MSLOT = 16,
     parameter int DIES = 8,
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
     parameter int MAP_PAGE_UNITS = 4,
     parameter int TRACKERS = 4,
     localparam int DG_UNITS = PLANES * UNITS_PER_PAGE,
-    localparam int TRACKER_W = $clog2(TRACKERS)
+    localparam int TRACKER_W = $clog2(TRACKERS),
+    localparam int OPEN_UNITS_W = $clog2(DG_UNITS + 1),
+    localparam int RETIRE_END_W = $clog2(PAGES * DIES * DG_UNITS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,19 +24,19 @@ module cfl_alloc_stream
     input  logic [SB_W-1:0] i_open_sb,
 
     // Data units
-    input  logic                   i_unit_valid,
-    output logic                   o_unit_ready,
-    input  logic   [    WBI_W-1:0] i_unit_reference,
-    input  logic   [    LBA_W-1:0] i_unit_lba,
-    input  bslot_t                 i_unit_slot,
-    input  logic                   i_unit_pad,
-    input  logic                   i_unit_hold,
-    input  logic                   i_unit_redo,
-    output ppa_t                   o_unit_ppa,
-    output logic   [TRACKER_W-1:0] o_unit_tracker,
-    output logic   [          4:0] o_open_data_units,
-    output logic                   o_placed,
-    output logic                   o_placed_data,
+    input  logic                      i_unit_valid,
+    output logic                      o_unit_ready,
+    input  logic   [       WBI_W-1:0] i_unit_reference,
+    input  logic   [       LBA_W-1:0] i_unit_lba,
+    input  bslot_t                    i_unit_slot,
+    input  logic                      i_unit_pad,
+    input  logic                      i_unit_hold,
+    input  logic                      i_unit_redo,
+    output ppa_t                      o_unit_ppa,
+    output logic   [   TRACKER_W-1:0] o_unit_tracker,
+    output logic   [OPEN_UNITS_W-1:0] o_open_data_units,
+    output logic                      o_placed,
+    output logic                      o_placed_data,
 
     // Map pages
     input  logic                   i_map_valid,
@@ -41,9 +44,12 @@ module cfl_alloc_stream
     input  logic [      SEG_W-1:0] i_map_segment,
     input  logic [META_SLOT_W-1:0] i_map_mslot,
     input  logic                   i_map_pad,
+    input  logic                   i_map_forced,
+    output logic                   o_placed_forced,
     output logic                   o_map_place_valid,
     output logic [      SEG_W-1:0] o_map_place_segment,
     output logic [META_SLOT_W-1:0] o_map_place_mslot,
+    output logic                   o_map_place_forced,
     output ppa_t                   o_map_place_ppa,
 
     // Pad requests
@@ -67,17 +73,20 @@ module cfl_alloc_stream
     input  logic                              i_group_issue,
 
     // Summary stream
-    output logic              o_summary_valid,
-    input  logic              i_summary_ready,
-    output logic [BEAT_W-1:0] o_summary_data,
-    output logic              o_summary_last,
-    input  logic              i_summary_accepted,
+    output logic                   o_summary_valid,
+    input  logic                   i_summary_ready,
+    output logic [     BEAT_W-1:0] o_summary_data,
+    output logic                   o_summary_last,
+    output logic [META_SLOT_W-1:0] o_summary_mslot,
+    input  logic                   i_summary_accepted,
 
     // Program done and CAS bookkeeping
     input logic                 i_done_valid,
     input logic [TRACKER_W-1:0] i_done_tracker,
     input logic                 i_done_summary,
     input logic                 i_done_park,
+    input logic                 i_done_failed,
+    input logic [ DGROUP_W-1:0] i_done_group,
     input logic                 i_replayed_valid,
     input logic [TRACKER_W-1:0] i_replayed_tracker,
     input logic                 i_cas_owed_valid,
@@ -91,21 +100,25 @@ module cfl_alloc_stream
     output logic [ TRACKERS-1:0] o_drained,
 
     // Closing and retiring
-    output logic            o_close_valid,
-    output logic [SB_W-1:0] o_close_sb,
-    input  logic            i_close_ready,
-    output logic            o_retire_valid,
-    output logic [SB_W-1:0] o_retire_sb,
-    output logic [    17:0] o_retire_end,
-    input  logic            i_retire_ready
+    output logic                                  o_close_valid,
+    output logic [        SB_W-1:0]               o_close_sb,
+    input  logic                                  i_close_ready,
+    output logic                                  o_retire_valid,
+    output logic [        SB_W-1:0]               o_retire_sb,
+    output logic [RETIRE_END_W-1:0]               o_retire_end,
+    output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
+    output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
+    input  logic                                  i_retire_ready
 );
 
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
-  localparam int OFFSET_W = ($clog2(UNITS) > 10) ? $clog2(UNITS) : 11;
+  localparam int GROUP_OFS_W = $clog2(SUMMARY_WORDS);
+  localparam int SUMMARY_WORD_W = BEAT_W * SUMMARY_BEATS / SUMMARY_WORDS;
+  localparam int OFFSET_W = ($clog2(UNITS) > GROUP_OFS_W) ? $clog2(UNITS) : GROUP_OFS_W + 1;
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(UNITS - 1);
   localparam int POSITION_W = $clog2(DG_UNITS);
-  localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT =
-      SLOT_IDX_W'((MSLOT_SUMMARY_BASE + STREAM) * UNITS_PER_PAGE);
+  localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT = SLOT_IDX_W'(SUMMARY_MSLOT * UNITS_PER_PAGE);
+  localparam bit MAP_PAGE_WHOLE = MAP_PAGE_UNITS == UNITS_PER_PAGE;
   localparam logic [SLOT_IDX_W-1:0] PAD_SLOT = SLOT_IDX_W'(MSLOT_PAD * UNITS_PER_PAGE);
 
   // Write point
@@ -126,7 +139,7 @@ module cfl_alloc_stream
   logic [UNIT_W-1:0] unit_r;
   logic [UNIT_W-1:0] unit_nxt;
   logic [POSITION_W-1:0] position;
-  logic [9:0] group_index;
+  logic [GROUP_OFS_W-1:0] group_index;
   logic group_end;
   logic sb_end;
   logic at_summary;
@@ -146,13 +159,14 @@ module cfl_alloc_stream
   logic place_summary;
   logic place_map_rest;
   logic place_pad;
+  logic data_waiting;
   logic place_map_first;
   logic place_data;
   logic place_any;
   oob_t unit_oob;
   bslot_t unit_slot;
   logic [WBI_W-1:0] unit_reference;
-  logic [31:0] unit_word;
+  logic [SUMMARY_WORD_W-1:0] unit_word;
 
   // Assembly and ready group
   oob_t assembly_oob_r[DG_UNITS];
@@ -164,7 +178,7 @@ module cfl_alloc_stream
   logic [DIE_W-1:0] assembly_die_r;
   logic [TRACKER_W-1:0] assembly_tracker_r;
   logic assembly_summary_r;
-  logic [4:0] assembly_data_r;
+  logic [OPEN_UNITS_W-1:0] assembly_data_r;
   logic ready_valid_r;
   logic ready_summary_r;
   logic [SB_W-1:0] ready_sb_r;
@@ -180,12 +194,14 @@ module cfl_alloc_stream
   logic pad_hit;
   logic pad_ppa_match;
   logic map_active_r;
+  logic map_forced_r;
   logic [UNIT_W-1:0] map_unit_r;
   logic [SEG_W-1:0] map_segment_r;
   logic [META_SLOT_W-1:0] map_mslot_r;
   logic map_place_valid_r;
   logic [SEG_W-1:0] map_place_segment_r;
   logic [META_SLOT_W-1:0] map_place_mslot_r;
+  logic map_place_forced_r;
   ppa_t map_place_ppa_r;
 
   // Trackers
@@ -198,36 +214,52 @@ module cfl_alloc_stream
   logic summary_wait_r;
   logic summary_busy_r;
 
+  if ((MAP_PAGE_UNITS != 1) && !MAP_PAGE_WHOLE) begin : g_bad_map_page
+    $error("cfl_alloc_stream takes map pages of one unit or of one plane page");
+  end
+
+  // Form a summary word from a unit's kind and LBA
+  function automatic logic [SUMMARY_WORD_W-1:0] summary_word(input oob_kind_e kind,
+                                                             input logic [LBA_W-1:0] lba);
+    summary_word = {kind, (SUMMARY_WORD_W - $bits(oob_t))'(0), lba};
+  endfunction
+
   // Locate the write point
-  assign position = POSITION_W'(32'(plane_r) * UNITS_PER_PAGE + 32'(unit_r));
-  assign group_index = 10'(offset_r >> 10);
+  assign position = POSITION_W'(int'(plane_r) * UNITS_PER_PAGE + int'(unit_r));
+  assign group_index = GROUP_OFS_W'(offset_r >> GROUP_OFS_W);
   assign group_end = (plane_r == PLANE_W'(PLANES - 1)) && (unit_r == UNIT_W'(UNITS_PER_PAGE - 1));
   assign sb_end = offset_r == LAST_OFFSET;
-  assign at_summary = (offset_r[9:0] == 10'h3ff) || sb_end;
-  assign plane_page_summary = (offset_r[9:2] == 8'hff) ||
-      (offset_r[OFFSET_W-1:2] == LAST_OFFSET[OFFSET_W-1:2]);
+  assign at_summary = (offset_r[GROUP_OFS_W-1:0] == '1) || sb_end;
+  assign plane_page_summary = (offset_r[GROUP_OFS_W-1:UNIT_W] == '1) ||
+      (offset_r[OFFSET_W-1:UNIT_W] == LAST_OFFSET[OFFSET_W-1:UNIT_W]);
   assign group_started = open_r && ({plane_r, unit_r} != '0);
 
-  // Choose what to place
+  // Choose what to place. A die group asked to be padded takes the units
+  // that are ready first and pad units only while none is, because a pad
+  // placed ahead of a waiting unit only adds write amplification and pacing
+  // credit.
   assign moving = assembly_full_r && !ready_valid_r;
   assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
-  assign map_needs_pad = (MAP_PAGE_UNITS == 4) && ((unit_r != '0) || plane_page_summary);
+  assign map_needs_pad = MAP_PAGE_WHOLE && ((unit_r != '0) || plane_page_summary);
   assign write_failed = open_r && failed[tracker_r];
   assign live_room = room && !write_failed;
   assign place_summary = live_room && at_summary && !summary_busy_r;
   assign place_map_rest = live_room && !at_summary && map_active_r;
+  assign data_waiting = i_unit_valid && !i_unit_hold;
   assign place_pad = live_room && !at_summary && !map_active_r &&
-      (pad_pending_r || (i_map_valid && map_needs_pad));
-  assign place_map_first = live_room && !at_summary && !map_active_r && !pad_pending_r &&
-      i_map_valid && !map_needs_pad;
-  assign data_slot = live_room && !at_summary && !map_active_r && !pad_pending_r && !i_map_valid &&
-      !i_unit_hold;
+      ((i_map_valid && map_needs_pad) || (pad_pending_r && !i_map_valid && !data_waiting));
+  assign place_map_first = live_room && !at_summary && !map_active_r && i_map_valid &&
+      !map_needs_pad;
+  assign data_slot = live_room && !at_summary && !map_active_r && !i_map_valid && !i_unit_hold &&
+      (!pad_pending_r || i_unit_valid);
   assign place_data = data_slot && i_unit_valid;
   assign place_real = place_summary || place_map_rest || place_pad || place_map_first || place_data;
   assign o_map_ready = place_map_first;
   assign o_unit_ready = data_slot;
   assign o_placed = place_real;
   assign o_placed_data = place_data;
+  assign o_placed_forced = (place_map_first && i_map_forced) || (place_map_rest && map_forced_r);
+  assign o_summary_mslot = META_SLOT_W'(SUMMARY_MSLOT);
 
   // Stop at once in a superblock marked for retirement. The open die group is
   // completed with void units so that it can be dropped whole, and the void
@@ -253,7 +285,7 @@ module cfl_alloc_stream
       unit_reference = WBI_W'(map_mslot_r);
     end else if (place_map_first) begin
       unit_oob       = '{kind: OOB_MAP, lba: LBA_W'(i_map_segment)};
-      unit_slot      = '{pool: POOL_META, index: SLOT_IDX_W'({i_map_mslot, 2'd0})};
+      unit_slot      = '{pool: POOL_META, index: SLOT_IDX_W'({i_map_mslot, UNIT_W'(0)})};
       unit_reference = WBI_W'(i_map_mslot);
     end else if (place_data) begin
       unit_oob       = '{kind: OOB_DATA, lba: i_unit_lba};
@@ -262,7 +294,7 @@ module cfl_alloc_stream
     end
   end
 
-  assign unit_word = {unit_oob.kind, 3'd0, unit_oob.lba};
+  assign unit_word = summary_word(unit_oob.kind, unit_oob.lba);
 
   // Open a superblock when there is work for it
   assign o_open_req = i_active && !open_r && tracker_available &&
@@ -370,6 +402,7 @@ module cfl_alloc_stream
       map_mslot_r         <= i_map_mslot;
       map_place_segment_r <= i_map_segment;
       map_place_mslot_r   <= i_map_mslot;
+      map_place_forced_r  <= i_map_forced;
       map_place_ppa_r     <= o_unit_ppa;
     end
   end
@@ -377,6 +410,7 @@ module cfl_alloc_stream
   assign o_map_place_valid   = map_place_valid_r;
   assign o_map_place_segment = map_place_segment_r;
   assign o_map_place_mslot   = map_place_mslot_r;
+  assign o_map_place_forced  = map_place_forced_r;
   assign o_map_place_ppa     = map_place_ppa_r;
 
   // Keep one tracker per superblock until it closes or retires
@@ -402,6 +436,8 @@ module cfl_alloc_stream
       .i_done_valid          (i_done_valid),
       .i_done_tracker        (i_done_tracker),
       .i_done_park           (i_done_park),
+      .i_done_failed         (i_done_failed),
+      .i_done_group          (i_done_group),
       .i_replayed_valid      (i_replayed_valid),
       .i_replayed_tracker    (i_replayed_tracker),
       .i_cas_owed_valid      (i_cas_owed_valid),
@@ -418,6 +454,8 @@ module cfl_alloc_stream
       .o_retire_valid        (o_retire_valid),
       .o_retire_sb           (o_retire_sb),
       .o_retire_end          (o_retire_end),
+      .o_retire_fail_valid   (o_retire_fail_valid),
+      .o_retire_fail_group   (o_retire_fail_group),
       .i_retire_ready        (i_retire_ready)
   );
 
@@ -428,11 +466,11 @@ module cfl_alloc_stream
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_write         (place_real && !place_summary),
-      .i_write_offset  (offset_r[9:0]),
+      .i_write_offset  (offset_r[GROUP_OFS_W-1:0]),
       .i_write_word    (unit_word),
       .i_start         (place_summary),
-      .i_start_position(offset_r[9:0]),
-      .i_start_word    ({OOB_SUMMARY, 10'd0, sb_r, group_index}),
+      .i_start_position(offset_r[GROUP_OFS_W-1:0]),
+      .i_start_word    (summary_word(OOB_SUMMARY, LBA_W'({sb_r, group_index}))),
       .o_reading       (summary_reading),
       .o_summary_valid (o_summary_valid),
       .i_summary_ready (i_summary_ready),
@@ -458,6 +496,7 @@ module cfl_alloc_stream
       ready_summary_r    <= 1'b0;
       pad_pending_r      <= 1'b0;
       map_active_r       <= 1'b0;
+      map_forced_r       <= 1'b0;
       map_unit_r         <= '0;
       map_place_valid_r  <= 1'b0;
       summary_wait_r     <= 1'b0;
@@ -481,7 +520,7 @@ module cfl_alloc_stream
         if (moving) begin
           assembly_full_r <= 1'b0;
         end
-        assembly_data_r <= assembly_data_r + 5'(place_data && !i_unit_redo);
+        assembly_data_r <= assembly_data_r + OPEN_UNITS_W'(place_data && !i_unit_redo);
       end
       if (moving) begin
         ready_valid_r   <= 1'b1;
@@ -496,12 +535,13 @@ module cfl_alloc_stream
       // Units 1 to 3 of a map page follow unit 0
       if (place_void || void_close) begin
         map_active_r <= 1'b0;
-      end else if (place_map_first && MAP_PAGE_UNITS == 4) begin
+      end else if (place_map_first && MAP_PAGE_WHOLE) begin
         map_active_r <= 1'b1;
-        map_unit_r   <= 2'd1;
+        map_forced_r <= i_map_forced;
+        map_unit_r   <= UNIT_W'(1);
       end else if (place_map_rest) begin
         map_unit_r <= map_unit_r + 1'b1;
-        if (map_unit_r == 2'd3) begin
+        if (map_unit_r == UNIT_W'(UNITS_PER_PAGE - 1)) begin
           map_active_r <= 1'b0;
         end
       end
@@ -523,7 +563,7 @@ module cfl_alloc_stream
 
 `ifndef SYNTHESIS
   logic [SB_W-1:0] issued_sb_r;
-  logic [31:0] issued_group_r;
+  int issued_group_r;
   logic issued_any_r;
 
   always_ff @(posedge i_clk) begin
@@ -532,15 +572,14 @@ module cfl_alloc_stream
     end else if (i_group_pop) begin
       issued_any_r   <= 1'b1;
       issued_sb_r    <= ready_sb_r;
-      issued_group_r <= 32'(ready_page_r) * DIES + 32'(ready_die_r);
+      issued_group_r <= int'(ready_page_r) * DIES + int'(ready_die_r);
     end
   end
 
   // Programs of one superblock leave in placement order
   a_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_group_pop && issued_any_r && ready_sb_r == issued_sb_r |->
-      32'(ready_page_r) * DIES + 32'(ready_die_r) == issued_group_r + 1)
+      i_group_pop && issued_any_r && ready_sb_r == issued_sb_r |->      int'(ready_page_r) * DIES + int'(ready_die_r) == issued_group_r + 1)
   else $error("cfl_alloc_stream %0d: die group issued out of placement order", STREAM);
 
   a_group_first :
@@ -571,10 +610,33 @@ module cfl_alloc_stream
       place_void |-> failed[tracker_r] && !place_real)
   else $error("cfl_alloc_stream %0d: void unit in a live superblock", STREAM);
 
+  // Padding
+  a_pad_after_ready_units :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_pad && !(i_map_valid && map_needs_pad) |-> !i_map_valid && !data_waiting)
+  else $error("cfl_alloc_stream %0d: pad placed ahead of a waiting unit", STREAM);
+
+  // Map pages
   a_map_page_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_map_first && MAP_PAGE_UNITS == 4 |-> unit_r == '0 && !plane_page_summary)
+      place_map_first && MAP_PAGE_WHOLE |-> unit_r == '0 && !plane_page_summary)
   else $error("cfl_alloc_stream %0d: map page not aligned to a plane page", STREAM);
+
+  if (MAP_PAGE_WHOLE) begin : g_map_page_rest
+    a_map_page_rest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        place_map_rest |-> unit_r == map_unit_r && unit_r != '0 && !sb_end)
+    else $error("cfl_alloc_stream %0d: map page split across plane pages", STREAM);
+  end else begin : g_map_page_unit
+    a_map_page_unit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !place_map_rest)
+    else $error("cfl_alloc_stream %0d: map page of one unit placed in parts", STREAM);
+  end
+
+  a_map_page_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      map_active_r && !place_map_rest |-> !place_real && !i_open_grant)
+  else $error("cfl_alloc_stream %0d: other unit placed inside a map page", STREAM);
 `endif
 
 endmodule

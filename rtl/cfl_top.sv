@@ -79,8 +79,6 @@ module cfl_top
   logic                          sweep_done_map;
   logic                          sweep_done_alloc;
   logic                          sweep_done_fsch;
-  logic        [           10:0] free_count;
-  logic        [           10:0] retired_count;
 
   // Unit requests and responses
   logic                          ureq_valid;
@@ -164,7 +162,6 @@ module cfl_top
   logic                          evt_prog_host;
   logic                          evt_prog_map;
   logic                          evt_prog_summary;
-  logic        [            4:0] evt_prog_pad_units;
   logic                          evt_erase;
   logic                          evt_prog_fail;
   logic                          evt_erase_fail;
@@ -218,12 +215,18 @@ module cfl_top
   logic        [   ECOUNT_W-1:0] sb_closed_ecount;
   logic                          sb_retire_valid;
   logic        [       SB_W-1:0] sb_retire_sb;
-  logic        [           17:0] sb_retire_end;
   logic                          vcount_valid;
   logic        [       SB_W-1:0] vcount_sb;
   logic        [   VCOUNT_W-1:0] vcount;
-  logic        [            5:0] credit_add;
-  logic        [            1:0] credit_sub;
+  logic                          vquery_valid;
+  logic        [       SB_W-1:0] vquery_sb;
+  // Count answers wait for the collector to ask
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          vquery_ready;
+  logic                          vanswer_valid;
+  logic        [       SB_W-1:0] vanswer_sb;
+  logic        [   VCOUNT_W-1:0] vanswer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          gc_hold_host;
   logic                          gc_pad;
   logic                          reloc_valid;
@@ -406,6 +409,20 @@ module cfl_top
       .o_gsum_mslot       (gsum_mslot)
   );
 
+  // Allocator outputs sized by the geometry
+  logic [$clog2(SUPERBLOCKS + 1)-1:0] free_count;
+  logic [$clog2(SUPERBLOCKS + 1)-1:0] retired_count;
+  logic [$clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1)-1:0] sb_retire_end;
+  logic [$clog2(STREAMS + 1)-1:0] credit_add;
+  logic [$clog2(STREAMS)-1:0] credit_sub;
+  logic [$clog2(MAX_PLANES * UNITS_PER_PAGE + 1)-1:0] evt_prog_pad_units;
+
+  // Failed die groups of a retired superblock, which the collector does not take yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RETIRE_FAILS-1:0] sb_retire_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] sb_retire_fail_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Superblock allocator
   cfl_alloc #(
       .DIES          (DIES),
@@ -416,94 +433,105 @@ module cfl_top
       .SEG_ENTRIES   (SEG_ENTRIES),
       .SEGMENTS      (SEGMENTS),
       .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
-      .HOST_MAP_EN   (HOST_MAP_EN),
       .COLD_STREAM_EN(COLD_STREAM_EN)
   ) u_alloc (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_cfg               (cfg),
-      .o_sweep_done        (sweep_done_alloc),
-      .i_flash_live        (flash_live),
-      .o_read_only         (read_only),
-      .o_free_count        (free_count),
-      .o_retired_count     (retired_count),
-      .i_wba_valid         (wba_valid),
-      .o_wba_ready         (wba_ready),
-      .i_wba_lba           (wba_lba),
-      .i_wba_slot          (wba_slot),
-      .o_wb_head           (wb_head),
-      .o_wb_tail           (wb_tail),
-      .i_padw_valid        (padw_valid),
-      .o_padw_ready        (padw_ready),
-      .i_padw_wbi          (padw_wbi),
-      .i_commit_valid      (commit_valid),
-      .i_commit_wbi        (commit_wbi),
-      .o_acas_valid        (acas_valid),
-      .i_acas_ready        (acas_ready),
-      .o_acas              (acas),
-      .i_acas_rsp_valid    (acas_rsp_valid),
-      .i_acas_rsp          (acas_rsp),
-      .i_vdelta_valid      (vdelta_valid),
-      .o_vdelta_ready      (vdelta_ready),
-      .i_vdelta            (vdelta),
-      .i_wbk_valid         (wbk_valid),
-      .o_wbk_ready         (wbk_ready),
-      .i_wbk               (wbk),
-      .o_wbk_place_valid   (wbk_place_valid),
-      .o_wbk_place         (wbk_place),
-      .o_wbk_done_valid    (wbk_done_valid),
-      .o_wbk_done          (wbk_done),
-      .i_padp_valid        (padp_valid),
-      .o_padp_ready        (padp_ready),
-      .i_padp              (padp),
-      .o_prog_valid        (prog_valid),
-      .i_prog_ready        (prog_ready),
-      .o_prog              (prog),
-      .i_prog_evt_valid    (prog_evt_valid),
-      .i_prog_evt          (prog_evt),
-      .o_erase_valid       (erase_valid),
-      .i_erase_ready       (erase_ready),
-      .o_erase             (erase),
-      .i_erase_done_valid  (erase_done_valid),
-      .i_erase_done        (erase_done),
-      .o_mout_tvalid       (o_mout_tvalid),
-      .i_mout_tready       (i_mout_tready),
-      .o_mout_tdata        (o_mout_tdata),
-      .o_mout_tlast        (o_mout_tlast),
-      .o_mout_tdest        (o_mout_tdest),
-      .i_gc_hold_host      (gc_hold_host),
-      .i_gc_pad            (gc_pad),
-      .o_sb_closed_valid   (sb_closed_valid),
-      .o_sb_closed_sb      (sb_closed_sb),
-      .o_vcount_valid      (vcount_valid),
-      .o_vcount_sb         (vcount_sb),
-      .o_vcount            (vcount),
-      .o_evt_prog_host     (evt_prog_host),
-      .o_evt_prog_map      (evt_prog_map),
-      .o_evt_prog_summary  (evt_prog_summary),
-      .o_evt_prog_pad_units(evt_prog_pad_units),
-      .o_evt_erase         (evt_erase),
-      .o_evt_prog_fail     (evt_prog_fail),
-      .o_evt_erase_fail    (evt_erase_fail),
-      .o_evt_retired       (evt_retired),
-      .o_sb_closed_ecount  (sb_closed_ecount),
-      .o_sb_retire_valid   (sb_retire_valid),
-      .o_sb_retire_sb      (sb_retire_sb),
-      .o_sb_retire_end     (sb_retire_end),
-      .o_credit_add        (credit_add),
-      .o_credit_sub        (credit_sub),
-      .i_reloc_valid       (reloc_valid),
-      .o_reloc_ready       (reloc_ready),
-      .i_reloc             (reloc),
-      .o_reloc_evt_valid   (reloc_evt_valid),
-      .o_reloc_evt         (reloc_evt),
-      .i_release_valid     (release_valid),
-      .o_release_ready     (release_ready),
-      .i_release           (release_sb),
-      .i_clear_count_valid (clear_count_valid),
-      .i_clear_count_sb    (clear_count_sb),
-      .o_evt_prog_gc       (evt_prog_gc)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cfg                 (cfg),
+      .o_sweep_done          (sweep_done_alloc),
+      .i_flash_live          (flash_live),
+      .o_read_only           (read_only),
+      .o_free_count          (free_count),
+      .o_retired_count       (retired_count),
+      .i_wba_valid           (wba_valid),
+      .o_wba_ready           (wba_ready),
+      .i_wba_lba             (wba_lba),
+      .i_wba_slot            (wba_slot),
+      .o_wb_head             (wb_head),
+      .o_wb_tail             (wb_tail),
+      .i_padw_valid          (padw_valid),
+      .o_padw_ready          (padw_ready),
+      .i_padw_wbi            (padw_wbi),
+      .i_commit_valid        (commit_valid),
+      .i_commit_wbi          (commit_wbi),
+      .o_acas_valid          (acas_valid),
+      .i_acas_ready          (acas_ready),
+      .o_acas                (acas),
+      .i_acas_rsp_valid      (acas_rsp_valid),
+      .i_acas_rsp            (acas_rsp),
+      .i_vdelta_valid        (vdelta_valid),
+      .o_vdelta_ready        (vdelta_ready),
+      .i_vdelta              (vdelta),
+      .i_wbk_valid           (wbk_valid),
+      .o_wbk_ready           (wbk_ready),
+      .i_wbk                 (wbk),
+      .o_wbk_place_valid     (wbk_place_valid),
+      .o_wbk_place           (wbk_place),
+      .o_wbk_done_valid      (wbk_done_valid),
+      .o_wbk_done            (wbk_done),
+      .i_padp_valid          (padp_valid),
+      .o_padp_ready          (padp_ready),
+      .i_padp                (padp),
+      .o_prog_valid          (prog_valid),
+      .i_prog_ready          (prog_ready),
+      .o_prog                (prog),
+      .i_prog_evt_valid      (prog_evt_valid),
+      .i_prog_evt            (prog_evt),
+      .o_erase_valid         (erase_valid),
+      .i_erase_ready         (erase_ready),
+      .o_erase               (erase),
+      .i_erase_done_valid    (erase_done_valid),
+      .i_erase_done          (erase_done),
+      .o_mout_tvalid         (o_mout_tvalid),
+      .i_mout_tready         (i_mout_tready),
+      .o_mout_tdata          (o_mout_tdata),
+      .o_mout_tlast          (o_mout_tlast),
+      .o_mout_tdest          (o_mout_tdest),
+      .i_gc_hold_host        (gc_hold_host),
+      .i_gc_pad              (gc_pad),
+      .o_sb_closed_valid     (sb_closed_valid),
+      .o_sb_closed_sb        (sb_closed_sb),
+      .o_vcount_valid        (vcount_valid),
+      .o_vcount_sb           (vcount_sb),
+      .o_vcount              (vcount),
+      .i_vquery_valid        (vquery_valid),
+      .o_vquery_ready        (vquery_ready),
+      .i_vquery_sb           (vquery_sb),
+      .o_vanswer_valid       (vanswer_valid),
+      .o_vanswer_sb          (vanswer_sb),
+      .o_vanswer_count       (vanswer_count),
+      .o_evt_prog_host       (evt_prog_host),
+      .o_evt_prog_map        (evt_prog_map),
+      .o_evt_prog_summary    (evt_prog_summary),
+      .o_evt_prog_pad_units  (evt_prog_pad_units),
+      .o_evt_erase           (evt_erase),
+      .o_evt_prog_fail       (evt_prog_fail),
+      .o_evt_erase_fail      (evt_erase_fail),
+      .o_evt_retired         (evt_retired),
+      .o_sb_closed_ecount    (sb_closed_ecount),
+      .o_sb_retire_valid     (sb_retire_valid),
+      .o_sb_retire_sb        (sb_retire_sb),
+      .o_sb_retire_end       (sb_retire_end),
+      .o_sb_retire_fail_valid(sb_retire_fail_valid),
+      .o_sb_retire_fail_group(sb_retire_fail_group),
+      .o_credit_add          (credit_add),
+      .o_credit_sub          (credit_sub),
+      .i_reloc_valid         (reloc_valid),
+      .o_reloc_ready         (reloc_ready),
+      .i_reloc               (reloc),
+      .o_reloc_evt_valid     (reloc_evt_valid),
+      .o_reloc_evt           (reloc_evt),
+      .i_release_valid       (release_valid),
+      .o_release_ready       (release_ready),
+      .i_release             (release_sb),
+      .i_clear_count_valid   (clear_count_valid),
+      .i_clear_count_sb      (clear_count_sb),
+      .o_evt_prog_gc         (evt_prog_gc)
   );
+
+  // Ask no count query until the collector sends one
+  assign vquery_valid = 1'b0;
+  assign vquery_sb    = '0;
 
   // Flash scheduler
   cfl_fsch #(
