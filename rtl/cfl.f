@@ -42,6 +42,7 @@ rtl/cfl_gc_read.sv
 rtl/cfl_gc_pend.sv
 rtl/cfl_gc_engine.sv
 rtl/cfl_gc_tree.sv
+rtl/cfl_gc_walkq.sv
 rtl/cfl_gc_select.sv
 rtl/cfl_gc.sv
 rtl/cfl_csr.sv

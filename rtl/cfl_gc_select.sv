@@ -71,12 +71,6 @@ module cfl_gc_select
   localparam logic [1:0] KIND_WEAR = 2'd1;
   localparam logic [1:0] KIND_RETIRE = 2'd2;
 
-  // Pending walks are found in two steps, a group and then a bit in it
-  localparam int GROUP_BITS = (SB_AW + 1) / 2;
-  localparam int GROUP = 2 ** GROUP_BITS;
-  localparam int GROUPS = SUPERBLOCKS / GROUP;
-  localparam int GROUPS_W = SB_AW - GROUP_BITS;
-
   // Pacing credit, wide enough for the product of two counts many times over
   localparam int CREDIT_W = 2 * VCOUNT_W + 4;
   localparam int DELTA_W = VCOUNT_W + 7;
@@ -98,22 +92,22 @@ module cfl_gc_select
   logic [SB_AW-1:0] count_sb;
   logic [SB_AW-1:0] close_sb;
   logic [SB_AW-1:0] retire_sb;
+  logic count_staged_r;
+  logic close_staged_r;
+  logic [SB_AW-1:0] count_staged_sb_r;
+  logic [SB_AW-1:0] close_staged_sb_r;
 
   // CLOSED flags and the running maximum erase count
   logic [SUPERBLOCKS-1:0] closed_r;
   logic [ECOUNT_W-1:0] max_ecount_r;
 
-  // Pending walks
-  logic [SUPERBLOCKS-1:0] pending_r;
-  logic [SUPERBLOCKS-1:0] pending_set;
-  logic [SUPERBLOCKS-1:0] pending_clear;
-  logic [SUPERBLOCKS-1:0] ahead;
-  logic [SB_AW-1:0] last_r;
-  logic [SB_AW-1:0] first_ahead;
-  logic [SB_AW-1:0] first_pending;
-  logic [SB_AW-1:0] pick_sb;
-  logic pick_take;
-  logic pick_started_r;
+  // Walk queue
+  logic [1:0] walk_push;
+  logic [1:0][SB_AW-1:0] walk_push_sb;
+  logic walk_head_valid;
+  logic [SB_AW-1:0] walk_head_sb;
+  logic walk_pop;
+  logic walks_empty;
   logic probe_grant;
 
   // Walk lane, entry cycle
@@ -222,72 +216,41 @@ module cfl_gc_select
   assign close_sb = i_sb_closed_sb[SB_AW-1:0];
   assign retire_sb = i_sb_retire_sb[SB_AW-1:0];
 
-  // Mark a walk for each count change of a CLOSED superblock and for each
-  // closed report. Repeats before the walk starts need no walk of their own,
-  // because a walk reads the mirror as it is when the walk starts.
-  always_comb begin
-    pending_set = '0;
-    if (count_event && closed_r[count_sb]) begin
-      pending_set[count_sb] = 1'b1;
-    end
-    if (close_event) begin
-      pending_set[close_sb] = 1'b1;
-    end
+  // Stage the reports for the walk queue. A walk reads the mirror in the
+  // cycle after it leaves the queue, so a report joins the queue a cycle
+  // after its mirror write and every walk still sees it.
+  always_ff @(posedge i_clk) begin
+    count_staged_sb_r <= count_sb;
+    close_staged_sb_r <= close_sb;
   end
 
-  // Find the lowest set bit, first its group and then the bit in the group
-  function automatic logic [SB_AW-1:0] lowest_set(logic [SUPERBLOCKS-1:0] bits);
-    logic [GROUPS-1:0] group_any;
-    logic [GROUPS_W-1:0] group;
-    logic [GROUP-1:0] word;
-    logic [GROUP_BITS-1:0] offset;
-    for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = bits[g*GROUP+:GROUP] != '0;
-    end
-    group = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) begin
-        group = GROUPS_W'(g);
-      end
-    end
-    word   = bits[group*GROUP+:GROUP];
-    offset = '0;
-    for (int i = GROUP - 1; i >= 0; i--) begin
-      if (word[i]) begin
-        offset = GROUP_BITS'(i);
-      end
-    end
-    return {group, offset};
-  endfunction
+  // Ask for a walk on each count change of a CLOSED superblock and on each
+  // closed report
+  assign walk_push[0] = count_staged_r && closed_r[count_staged_sb_r] &&
+      !(close_staged_r && (close_staged_sb_r == count_staged_sb_r));
+  assign walk_push[1] = close_staged_r;
+  assign walk_push_sb[0] = count_staged_sb_r;
+  assign walk_push_sb[1] = close_staged_sb_r;
 
-  // A picked walk leaves its mark one cycle later, when it enters the lane,
-  // so the search skips the superblock picked last in that cycle
-  always_comb begin
-    pending_clear = '0;
-    if (pick_started_r) begin
-      pending_clear[last_r] = 1'b1;
-    end
-  end
-
-  // Take the first pending walk past the last one picked, or else the first
-  // of all, so that every pending walk starts within one pass. Both searches
-  // run side by side.
-  always_comb begin
-    for (int i = 0; i < SUPERBLOCKS; i++) begin
-      ahead[i] = pending_r[i] && (SB_AW'(i) > last_r);
-    end
-  end
-
-  assign first_ahead = lowest_set(ahead);
-  assign first_pending = lowest_set(pending_r & ~pending_clear);
-  assign pick_sb = (ahead != '0) ? first_ahead : first_pending;
-
-  // Give the lane to a victim probe first, then to a pending walk
+  // Give the lane to a victim probe first, then to a queued walk
   assign probe_grant = !sweep_r && probe_valid_r;
-  assign pick_take = !sweep_r && !probe_valid_r && ((pending_r & ~pending_clear) != '0);
+  assign walk_pop = !sweep_r && !probe_valid_r && walk_head_valid;
+
+  cfl_gc_walkq #(
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_walkq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(walk_push),
+      .i_push_sb   (walk_push_sb),
+      .o_head_valid(walk_head_valid),
+      .o_head_sb   (walk_head_sb),
+      .i_pop       (walk_pop),
+      .o_empty     (walks_empty)
+  );
 
   always_ff @(posedge i_clk) begin
-    lane_sb_r <= probe_valid_r ? probe_sb_r : pick_sb;
+    lane_sb_r <= probe_valid_r ? probe_sb_r : walk_head_sb;
   end
 
   // Mirror counts and erase counts in even and odd banks, so that a walk
@@ -527,9 +490,8 @@ module cfl_gc_select
       sweep_index_r       <= '0;
       closed_r            <= '0;
       max_ecount_r        <= '0;
-      pending_r           <= '0;
-      last_r              <= '0;
-      pick_started_r      <= 1'b0;
+      count_staged_r      <= 1'b0;
+      close_staged_r      <= 1'b0;
       lane_valid_r        <= 1'b0;
       lane_probe_r        <= 1'b0;
       walk_valid_r        <= 1'b0;
@@ -561,6 +523,10 @@ module cfl_gc_select
         end
       end
 
+      // Staged reports
+      count_staged_r <= count_event;
+      close_staged_r <= close_event;
+
       // CLOSED flags
       if (take) begin
         closed_r[walk_sb_r] <= 1'b0;
@@ -572,19 +538,12 @@ module cfl_gc_select
         end
       end
 
-      // Pending walks
-      pending_r <= (pending_r & ~pending_clear) | pending_set;
-      if (pick_take) begin
-        last_r <= pick_sb;
-      end
-      pick_started_r <= pick_take;
-
       // Walk lane
-      lane_valid_r <= probe_grant || pick_take;
+      lane_valid_r <= probe_grant || walk_pop;
       lane_probe_r <= probe_grant;
       walk_valid_r <= lane_valid_r;
       walk_probe_r <= lane_valid_r && lane_probe_r;
-      key_valid_r <= walk_valid_r;
+      key_valid_r  <= walk_valid_r;
 
       // Retire queue
       if (retire_event) begin
@@ -652,7 +611,7 @@ module cfl_gc_select
   logic [SB_AW-1:0] mirror_count_sb;
   logic [WEAR_KEY_W-1:0] mirror_wear_key;
   logic [SB_AW-1:0] mirror_wear_sb;
-  logic [7:0] idle_cycles_r;
+  int idle_cycles_r;
   logic settled;
 
   // Mirror the reports in flops
@@ -693,15 +652,15 @@ module cfl_gc_select
   // Count the cycles since the last walk started
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lane_valid_r) begin
-      idle_cycles_r <= '0;
-    end else if (idle_cycles_r != '1) begin
-      idle_cycles_r <= idle_cycles_r + 1'b1;
+      idle_cycles_r <= 0;
+    end else if (idle_cycles_r <= SB_AW + 2) begin
+      idle_cycles_r <= idle_cycles_r + 1;
     end
   end
 
   // Nothing waits for a walk, and the last walk has reached both roots
-  assign settled = !sweep_r && (pending_r == '0) && !probe_valid_r && !lane_valid_r &&
-      (32'(idle_cycles_r) > SB_AW + 2);
+  assign settled = !sweep_r && walks_empty && !count_staged_r && !close_staged_r &&
+      !probe_valid_r && !lane_valid_r && (idle_cycles_r > SB_AW + 2);
 
   a_roots_are_minimum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -761,30 +720,18 @@ module cfl_gc_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_done |-> in_progress_r)
   else $error("cfl_gc_select: victim done with no victim in progress");
 
-  // Every pending walk starts within a bound, though a probe may take one
-  // lane cycle in four
-  for (genvar i = 0; i < SUPERBLOCKS; i++) begin : g_pending_age
-    int age_r;
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !pending_r[i] || (pick_take && (pick_sb == SB_AW'(i)))) begin
-        age_r <= 0;
-      end else begin
-        age_r <= age_r + 1;
-      end
-    end
-
-    a_pending_starts :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r < 2 * SUPERBLOCKS + 8)
-    else $error("cfl_gc_select: walk of superblock %0d waits too long", i);
-  end
-
-  // A pending walk leaves its mark only as it enters the lane
-  a_pick_enters_lane :
+  // A queued walk waits at most for one probe
+  a_walk_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_take |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
-      pick_sb
+      walk_head_valid && !walk_pop && !sweep_r |=> walk_pop)
+  else $error("cfl_gc_select: queued walk of superblock %0d held back", walk_head_sb);
+
+  a_pop_enters_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_pop |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
+      walk_head_sb
   )))
-  else $error("cfl_gc_select: pending walk dropped");
+  else $error("cfl_gc_select: queued walk dropped");
 
   // Queues
   a_retire_queue_room :
