@@ -565,7 +565,7 @@ module cfl_gc_select
         gc_active_r <= gc_active_nxt;
       end
       wear_due_r <= !wear_root_key[WEAR_KEY_W-1] && (wear_spread > i_cfg.wl_limit) &&
-          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > 11'(i_cfg.gc_reserve));
+          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > 11'(i_cfg.gc_low));
       if (probe_load) begin
         probe_valid_r <= 1'b1;
       end else if (probe_grant) begin
@@ -784,6 +784,18 @@ module cfl_gc_select
   else $error("cfl_gc_select: host held with no greedy victim");
 
   // Wear leveling
+  logic pool_above_low_r;
+
+  always_ff @(posedge i_clk) begin
+    pool_above_low_r <= i_free_count > 11'(i_cfg.gc_low);
+  end
+
+  a_wear_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe_load && (probe_kind == KIND_WEAR) |->
+      (greedy_count_r >= i_cfg.wl_interval) && pool_above_low_r)
+  else $error("cfl_gc_select: wear-leveling victim chosen against its interval or pool level");
+
   a_spread_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
