@@ -204,6 +204,9 @@ module cfl_gc_select
   logic credit_high;
   logic credit_low;
   logic credit_hold;
+  logic credit_positive;
+  logic pool_low;
+  logic gc_work;
   logic hold_r;
 
   assign o_sweep_done = !sweep_r;
@@ -479,6 +482,12 @@ module cfl_gc_select
   assign credit_low = credit_r[CREDIT_W-1] && !credit_r[CREDIT_W-2];
   assign credit_hold = delta_r[DELTA_W-1] ? credit_low : credit_high;
 
+  // Hold the host while GC has work and either the credit is positive or
+  // the pool is at GC_LOW. GC has work from a victim's choice to its release.
+  assign credit_positive = !credit_r[CREDIT_W-1] && (credit_r != '0);
+  assign pool_low = i_free_count <= 11'(i_cfg.gc_low);
+  assign gc_work = offer_valid_r || i_engine_busy;
+
   assign o_gc_hold_host = hold_r;
   assign o_gc_active = gc_active_r;
   assign o_evt_victim = evt_victim_r;
@@ -600,7 +609,7 @@ module cfl_gc_select
       end else if (delta_valid_r && greedy_active_r && !credit_hold) begin
         credit_r <= credit_r + {{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r};
       end
-      hold_r <= !credit_r[CREDIT_W-1] && (credit_r != '0) && i_engine_busy;
+      hold_r <= gc_work && (credit_positive || pool_low);
     end
   end
 
@@ -777,11 +786,17 @@ module cfl_gc_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !greedy_active_r |-> credit_r == '0)
   else $error("cfl_gc_select: pacing credit moved with no greedy victim in progress");
 
-  a_hold_needs_victim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host |-> $past(
+  a_hold_needs_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host |-> $past(gc_work))
+  else $error("cfl_gc_select: host held while GC has no work");
+
+  a_credit_hold_greedy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host && !$past(
+      pool_low
+  ) |-> $past(
       greedy_active_r
   ))
-  else $error("cfl_gc_select: host held with no greedy victim");
+  else $error("cfl_gc_select: credit hold with no greedy victim");
 
   // Wear leveling
   logic pool_above_low_r;
