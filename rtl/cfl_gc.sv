@@ -36,6 +36,10 @@ module cfl_gc
     input  logic [         1:0] i_credit_sub,
     output logic                o_gc_hold_host,
 
+    // Failed die groups of a superblock to retire
+    input logic [RETIRE_FAILS-1:0]               i_sb_retire_fail_valid,
+    input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_sb_retire_fail_group,
+
     // Relocations through the allocator
     output logic                   o_reloc_valid,
     input  logic                   i_reloc_ready,
@@ -117,6 +121,12 @@ module cfl_gc
 
   assign o_sweep_done = select_sweep_done && engine_sweep_done;
 
+  // The engine does not skip the failed die groups of a retire walk yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RETIRE_FAILS-1:0]               retire_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cfl_gc_select #(
       .DIES          (DIES),
       .PLANES        (PLANES),
@@ -127,33 +137,37 @@ module cfl_gc
       .SEGMENTS      (SEGMENTS),
       .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
   ) u_select (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (i_cfg),
-      .o_sweep_done      (select_sweep_done),
-      .i_vcount_valid    (i_vcount_valid),
-      .i_vcount_sb       (i_vcount_sb),
-      .i_vcount          (i_vcount),
-      .i_sb_closed_valid (i_sb_closed_valid),
-      .i_sb_closed_sb    (i_sb_closed_sb),
-      .i_sb_closed_ecount(i_sb_closed_ecount),
-      .i_sb_retire_valid (i_sb_retire_valid),
-      .i_sb_retire_sb    (i_sb_retire_sb),
-      .i_sb_retire_end   (i_sb_retire_end),
-      .i_free_count      (i_free_count),
-      .i_credit_add      (i_credit_add),
-      .i_credit_sub      (i_credit_sub),
-      .o_gc_hold_host    (o_gc_hold_host),
-      .o_gc_active       (o_gc_active),
-      .o_victim_valid    (victim_valid),
-      .i_victim_ready    (victim_ready),
-      .o_victim_sb       (victim_sb),
-      .o_victim_kind     (victim_kind),
-      .o_victim_vcount   (victim_vcount),
-      .o_victim_end      (victim_end),
-      .i_victim_done     (victim_done),
-      .i_engine_busy     (engine_busy),
-      .o_evt_victim      (o_evt_victim)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cfg                 (i_cfg),
+      .o_sweep_done          (select_sweep_done),
+      .i_vcount_valid        (i_vcount_valid),
+      .i_vcount_sb           (i_vcount_sb),
+      .i_vcount              (i_vcount),
+      .i_sb_closed_valid     (i_sb_closed_valid),
+      .i_sb_closed_sb        (i_sb_closed_sb),
+      .i_sb_closed_ecount    (i_sb_closed_ecount),
+      .i_sb_retire_valid     (i_sb_retire_valid),
+      .i_sb_retire_sb        (i_sb_retire_sb),
+      .i_sb_retire_end       (i_sb_retire_end),
+      .i_sb_retire_fail_valid(i_sb_retire_fail_valid),
+      .i_sb_retire_fail_group(i_sb_retire_fail_group),
+      .i_free_count          (i_free_count),
+      .i_credit_add          (i_credit_add),
+      .i_credit_sub          (i_credit_sub),
+      .o_gc_hold_host        (o_gc_hold_host),
+      .o_gc_active           (o_gc_active),
+      .o_victim_valid        (victim_valid),
+      .i_victim_ready        (victim_ready),
+      .o_victim_sb           (victim_sb),
+      .o_victim_kind         (victim_kind),
+      .o_victim_vcount       (victim_vcount),
+      .o_victim_end          (victim_end),
+      .o_retire_fail_valid   (retire_fail_valid),
+      .o_retire_fail_group   (retire_fail_group),
+      .i_victim_done         (victim_done),
+      .i_engine_busy         (engine_busy),
+      .o_evt_victim          (o_evt_victim)
   );
 
   cfl_gc_engine #(

@@ -23,16 +23,18 @@ module cfl_gc_select
     output logic o_sweep_done,
 
     // Superblock state from the allocator
-    input logic                i_vcount_valid,
-    input logic [    SB_W-1:0] i_vcount_sb,
-    input logic [VCOUNT_W-1:0] i_vcount,
-    input logic                i_sb_closed_valid,
-    input logic [    SB_W-1:0] i_sb_closed_sb,
-    input logic [ECOUNT_W-1:0] i_sb_closed_ecount,
-    input logic                i_sb_retire_valid,
-    input logic [    SB_W-1:0] i_sb_retire_sb,
-    input logic [        17:0] i_sb_retire_end,
-    input logic [        10:0] i_free_count,
+    input logic                                  i_vcount_valid,
+    input logic [        SB_W-1:0]               i_vcount_sb,
+    input logic [    VCOUNT_W-1:0]               i_vcount,
+    input logic                                  i_sb_closed_valid,
+    input logic [        SB_W-1:0]               i_sb_closed_sb,
+    input logic [    ECOUNT_W-1:0]               i_sb_closed_ecount,
+    input logic                                  i_sb_retire_valid,
+    input logic [        SB_W-1:0]               i_sb_retire_sb,
+    input logic [            17:0]               i_sb_retire_end,
+    input logic [RETIRE_FAILS-1:0]               i_sb_retire_fail_valid,
+    input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_sb_retire_fail_group,
+    input logic [            10:0]               i_free_count,
 
     // Pacing
     input  logic [5:0] i_credit_add,
@@ -41,15 +43,17 @@ module cfl_gc_select
     output logic       o_gc_active,
 
     // Victim to the engine
-    output logic                o_victim_valid,
-    input  logic                i_victim_ready,
-    output logic [    SB_W-1:0] o_victim_sb,
-    output logic [         1:0] o_victim_kind,
-    output logic [VCOUNT_W-1:0] o_victim_vcount,
-    output logic [        17:0] o_victim_end,
-    input  logic                i_victim_done,
-    input  logic                i_engine_busy,
-    output logic                o_evt_victim
+    output logic                                  o_victim_valid,
+    input  logic                                  i_victim_ready,
+    output logic [        SB_W-1:0]               o_victim_sb,
+    output logic [             1:0]               o_victim_kind,
+    output logic [    VCOUNT_W-1:0]               o_victim_vcount,
+    output logic [            17:0]               o_victim_end,
+    output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
+    output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
+    input  logic                                  i_victim_done,
+    input  logic                                  i_engine_busy,
+    output logic                                  o_evt_victim
 );
 
   localparam int SB_AW = $clog2(SUPERBLOCKS);
@@ -154,16 +158,12 @@ module cfl_gc_select
   logic [SB_AW-1:0] wear_root_sb;
 
   // Retire queue
-  logic [SB_AW-1:0] retire_wr_r;
-  logic [SB_AW-1:0] retire_rd_r;
-  logic [SB_AW:0] retire_stored_r;
-  logic retire_fetch;
-  logic retire_fetch_r;
+  logic retire_head_valid;
+  logic [SB_AW-1:0] retire_head_sb;
+  logic [END_W-1:0] retire_head_end;
+  logic [RETIRE_FAILS-1:0] retire_head_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_head_fail_group;
   logic retire_pop;
-  logic retire_head_valid_r;
-  logic [SB_AW-1:0] retire_head_sb_r;
-  logic [END_W-1:0] retire_head_end_r;
-  logic [SB_AW+END_W-1:0] retire_rdata;
   logic retire_waiting;
 
   // Victim choice
@@ -187,6 +187,8 @@ module cfl_gc_select
   logic [1:0] offer_kind_r;
   logic [VCOUNT_W-1:0] offer_vcount_r;
   logic [END_W-1:0] offer_end_r;
+  logic [RETIRE_FAILS-1:0] offer_fail_valid_r;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] offer_fail_group_r;
   logic handover;
   logic in_progress_r;
   logic greedy_active_r;
@@ -363,31 +365,27 @@ module cfl_gc_select
       .o_root_leaf       (wear_root_sb)
   );
 
-  // Queue superblocks to retire. Each superblock is reported at most once
-  // before its release, so a queue of every superblock never overflows.
-  assign retire_fetch = (retire_stored_r != '0) && !retire_head_valid_r && !retire_fetch_r;
+  // Queue superblocks to retire with their failed die groups
   assign retire_pop = take && (probe_kind_r == KIND_RETIRE);
-  assign retire_waiting = (retire_stored_r != '0) || retire_fetch_r;
 
-  cfl_ram_1r1w #(
-      .DEPTH(SUPERBLOCKS),
-      .WIDTH(SB_AW + END_W)
-  ) u_retire_ram (
-      .i_clk  (i_clk),
-      .i_re   (retire_fetch),
-      .i_raddr(retire_rd_r),
-      .o_rdata(retire_rdata),
-      .i_we   (retire_event),
-      .i_waddr(retire_wr_r),
-      .i_wdata({retire_sb, i_sb_retire_end})
+  cfl_gc_retireq #(
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_retireq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (retire_event),
+      .i_push_sb        (retire_sb),
+      .i_push_end       (i_sb_retire_end),
+      .i_push_fail_valid(i_sb_retire_fail_valid),
+      .i_push_fail_group(i_sb_retire_fail_group),
+      .o_head_valid     (retire_head_valid),
+      .o_head_sb        (retire_head_sb),
+      .o_head_end       (retire_head_end),
+      .o_head_fail_valid(retire_head_fail_valid),
+      .o_head_fail_group(retire_head_fail_group),
+      .i_pop            (retire_pop),
+      .o_waiting        (retire_waiting)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (retire_fetch_r) begin
-      retire_head_sb_r  <= retire_rdata[SB_AW+END_W-1:END_W];
-      retire_head_end_r <= retire_rdata[END_W-1:0];
-    end
-  end
 
   // Start GC at the start level, stop it at the stop level between victims
   always_comb begin
@@ -417,9 +415,9 @@ module cfl_gc_select
     probe_sb   = count_root_sb;
     probe_kind = KIND_GREEDY;
     if (choose_idle) begin
-      if (retire_head_valid_r) begin
+      if (retire_head_valid) begin
         probe_load = 1'b1;
-        probe_sb   = retire_head_sb_r;
+        probe_sb   = retire_head_sb;
         probe_kind = KIND_RETIRE;
       end else if (!retire_waiting && gc_active_r) begin
         if (wear_due_r) begin
@@ -446,7 +444,15 @@ module cfl_gc_select
       offer_sb_r     <= walk_sb_r;
       offer_kind_r   <= probe_kind_r;
       offer_vcount_r <= own_count;
-      offer_end_r    <= (probe_kind_r == KIND_RETIRE) ? retire_head_end_r : UNITS_END;
+      if (probe_kind_r == KIND_RETIRE) begin
+        offer_end_r        <= retire_head_end;
+        offer_fail_valid_r <= retire_head_fail_valid;
+        offer_fail_group_r <= retire_head_fail_group;
+      end else begin
+        offer_end_r        <= UNITS_END;
+        offer_fail_valid_r <= '0;
+        offer_fail_group_r <= '0;
+      end
     end
   end
 
@@ -461,6 +467,8 @@ module cfl_gc_select
   assign o_victim_kind = offer_kind_r;
   assign o_victim_vcount = offer_vcount_r;
   assign o_victim_end = offer_end_r;
+  assign o_retire_fail_valid = offer_fail_valid_r;
+  assign o_retire_fail_group = offer_fail_group_r;
 
   // Weigh a cycle's placements by the greedy victim's live and free units.
   // The placement counts are registered first, because they arrive late in
@@ -495,34 +503,29 @@ module cfl_gc_select
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r             <= 1'b1;
-      sweep_index_r       <= '0;
-      closed_r            <= '0;
-      max_ecount_r        <= '0;
-      count_staged_r      <= 1'b0;
-      close_staged_r      <= 1'b0;
-      lane_valid_r        <= 1'b0;
-      lane_probe_r        <= 1'b0;
-      walk_valid_r        <= 1'b0;
-      walk_probe_r        <= 1'b0;
-      key_valid_r         <= 1'b0;
-      retire_wr_r         <= '0;
-      retire_rd_r         <= '0;
-      retire_stored_r     <= '0;
-      retire_fetch_r      <= 1'b0;
-      retire_head_valid_r <= 1'b0;
-      gc_active_r         <= 1'b0;
-      wear_due_r          <= 1'b0;
-      greedy_count_r      <= '0;
-      probe_valid_r       <= 1'b0;
-      offer_valid_r       <= 1'b0;
-      in_progress_r       <= 1'b0;
-      greedy_active_r     <= 1'b0;
-      evt_victim_r        <= 1'b0;
-      placed_valid_r      <= 1'b0;
-      delta_valid_r       <= 1'b0;
-      credit_r            <= '0;
-      hold_r              <= 1'b0;
+      sweep_r         <= 1'b1;
+      sweep_index_r   <= '0;
+      closed_r        <= '0;
+      max_ecount_r    <= '0;
+      count_staged_r  <= 1'b0;
+      close_staged_r  <= 1'b0;
+      lane_valid_r    <= 1'b0;
+      lane_probe_r    <= 1'b0;
+      walk_valid_r    <= 1'b0;
+      walk_probe_r    <= 1'b0;
+      key_valid_r     <= 1'b0;
+      gc_active_r     <= 1'b0;
+      wear_due_r      <= 1'b0;
+      greedy_count_r  <= '0;
+      probe_valid_r   <= 1'b0;
+      offer_valid_r   <= 1'b0;
+      in_progress_r   <= 1'b0;
+      greedy_active_r <= 1'b0;
+      evt_victim_r    <= 1'b0;
+      placed_valid_r  <= 1'b0;
+      delta_valid_r   <= 1'b0;
+      credit_r        <= '0;
+      hold_r          <= 1'b0;
     end else begin
       // Sweep
       if (sweep_r) begin
@@ -553,21 +556,6 @@ module cfl_gc_select
       walk_valid_r <= lane_valid_r;
       walk_probe_r <= lane_valid_r && lane_probe_r;
       key_valid_r  <= walk_valid_r;
-
-      // Retire queue
-      if (retire_event) begin
-        retire_wr_r <= retire_wr_r + 1'b1;
-      end
-      if (retire_fetch) begin
-        retire_rd_r <= retire_rd_r + 1'b1;
-      end
-      retire_stored_r <= retire_stored_r + (SB_AW + 1)'(retire_event) - (SB_AW + 1)'(retire_fetch);
-      retire_fetch_r  <= retire_fetch;
-      if (retire_fetch_r) begin
-        retire_head_valid_r <= 1'b1;
-      end else if (retire_pop) begin
-        retire_head_valid_r <= 1'b0;
-      end
 
       // Choice
       if (!sweep_r) begin
@@ -742,18 +730,18 @@ module cfl_gc_select
   )))
   else $error("cfl_gc_select: queued walk dropped");
 
-  // Queues
-  a_retire_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire_event |-> 32'(retire_stored_r) + 32'(retire_head_valid_r) + 32'(retire_fetch_r) <
-      SUPERBLOCKS)
-  else $error("cfl_gc_select: retire queue overflow");
-
   // Victim offer
   a_victim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
-      {o_victim_sb, o_victim_kind, o_victim_vcount, o_victim_end}
+      {
+        o_victim_sb,
+        o_victim_kind,
+        o_victim_vcount,
+        o_victim_end,
+        o_retire_fail_valid,
+        o_retire_fail_group
+      }
   ))
   else $error("cfl_gc_select: victim offer changed before it was taken");
 
@@ -780,6 +768,11 @@ module cfl_gc_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_victim_vcount <= DATA_UNITS_COUNT)
   else $error("cfl_gc_select: victim count %0d past the data units", o_victim_vcount);
+
+  a_fails_only_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_retire_fail_valid == '0)
+  else $error("cfl_gc_select: failed die groups on a victim that is not retired");
 
   // Pacing
   a_credit_idle :

@@ -562,6 +562,14 @@ module cfl_top
       .o_srd_done        (srd_done)
   );
 
+  // Failed die groups of a retired superblock
+  logic [RETIRE_FAILS-1:0]               sb_retire_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] sb_retire_fail_group;
+
+  // Tie off the failed die groups until the allocator reports them
+  assign sb_retire_fail_valid = '0;
+  assign sb_retire_fail_group = '0;
+
   // Garbage collector
   cfl_gc #(
       .DIES          (DIES),
@@ -586,6 +594,8 @@ module cfl_top
       .i_sb_retire_valid     (sb_retire_valid),
       .i_sb_retire_sb        (sb_retire_sb),
       .i_sb_retire_end       (sb_retire_end),
+      .i_sb_retire_fail_valid(sb_retire_fail_valid),
+      .i_sb_retire_fail_group(sb_retire_fail_group),
       .i_free_count          (free_count),
       .i_credit_add          (credit_add),
       .i_credit_sub          (credit_sub),
