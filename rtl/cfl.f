@@ -44,6 +44,7 @@ rtl/cfl_gc_engine.sv
 rtl/cfl_gc_tree.sv
 rtl/cfl_gc_walkq.sv
 rtl/cfl_gc_retireq.sv
+rtl/cfl_gc_pace.sv
 rtl/cfl_gc_select.sv
 rtl/cfl_gc.sv
 rtl/cfl_csr.sv

@@ -128,14 +128,10 @@ module cfl_gc
   /* verilator lint_on UNUSEDSIGNAL */
 
   cfl_gc_select #(
-      .DIES          (DIES),
-      .PLANES        (PLANES),
-      .PAGES         (PAGES),
-      .SUPERBLOCKS   (SUPERBLOCKS),
-      .USER_LBAS     (USER_LBAS),
-      .SEG_ENTRIES   (SEG_ENTRIES),
-      .SEGMENTS      (SEGMENTS),
-      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+      .DIES       (DIES),
+      .PLANES     (PLANES),
+      .PAGES      (PAGES),
+      .SUPERBLOCKS(SUPERBLOCKS)
   ) u_select (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),

@@ -1,4 +1,4 @@
-// GC victim choice and pacing
+// GC victim choice
 module cfl_gc_select
   import cfl_pkg::*;
 #(
@@ -6,13 +6,12 @@ module cfl_gc_select
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
     parameter int SUPERBLOCKS = 1024,
-    // Every unit takes the whole geometry
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int USER_LBAS = 2 ** 27,
-    parameter int SEG_ENTRIES = 4096,
-    parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
-    /* verilator lint_on UNUSEDPARAM */
+    localparam int POOL_W = $clog2(2 ** SB_W + 1),
+    localparam int OFFSET_W = PPA_W - SB_W,
+    localparam int CREDIT_ADD_W = STREAM_W + PLANE_W + UNIT_W,
+    localparam int CREDIT_SUB_W = STREAM_W,
+    localparam int VICTIM_KINDS = 3,
+    localparam int KIND_W = $clog2(VICTIM_KINDS)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -31,24 +30,24 @@ module cfl_gc_select
     input logic [    ECOUNT_W-1:0]               i_sb_closed_ecount,
     input logic                                  i_sb_retire_valid,
     input logic [        SB_W-1:0]               i_sb_retire_sb,
-    input logic [            17:0]               i_sb_retire_end,
+    input logic [    OFFSET_W-1:0]               i_sb_retire_end,
     input logic [RETIRE_FAILS-1:0]               i_sb_retire_fail_valid,
     input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_sb_retire_fail_group,
-    input logic [            10:0]               i_free_count,
+    input logic [      POOL_W-1:0]               i_free_count,
 
     // Pacing
-    input  logic [5:0] i_credit_add,
-    input  logic [1:0] i_credit_sub,
-    output logic       o_gc_hold_host,
-    output logic       o_gc_active,
+    input  logic [CREDIT_ADD_W-1:0] i_credit_add,
+    input  logic [CREDIT_SUB_W-1:0] i_credit_sub,
+    output logic                    o_gc_hold_host,
+    output logic                    o_gc_active,
 
     // Victim to the engine
     output logic                                  o_victim_valid,
     input  logic                                  i_victim_ready,
     output logic [        SB_W-1:0]               o_victim_sb,
-    output logic [             1:0]               o_victim_kind,
+    output logic [      KIND_W-1:0]               o_victim_kind,
     output logic [    VCOUNT_W-1:0]               o_victim_vcount,
-    output logic [            17:0]               o_victim_end,
+    output logic [    OFFSET_W-1:0]               o_victim_end,
     output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
     output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
     input  logic                                  i_victim_done,
@@ -58,30 +57,28 @@ module cfl_gc_select
 
   localparam int SB_AW = $clog2(SUPERBLOCKS);
   localparam int PAIR_W = SB_AW - 1;
-  localparam int PAIRS = SUPERBLOCKS / 2;
-  localparam int END_W = 18;
+  localparam int BANKS = 2;
+  localparam int PAIRS = SUPERBLOCKS / BANKS;
+  localparam int GREEDY_W = $bits(i_cfg.wl_interval);
+  localparam int WALK_PUSHES = 2;
 
   // Superblock size in units, and the data units that exclude summaries
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int SUMMARY_UNITS = (UNITS + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
   localparam int DATA_UNITS = UNITS - SUMMARY_UNITS;
+  localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
+  localparam logic [OFFSET_W-1:0] UNITS_END = OFFSET_W'(UNITS);
 
   // Tree keys carry a leading one for superblocks that are not CLOSED
   localparam int COUNT_KEY_W = VCOUNT_W + 1;
   localparam int WEAR_KEY_W = ECOUNT_W + 1;
 
   // Victim kinds
-  localparam logic [1:0] KIND_GREEDY = 2'd0;
-  localparam logic [1:0] KIND_WEAR = 2'd1;
-  localparam logic [1:0] KIND_RETIRE = 2'd2;
+  localparam logic [KIND_W-1:0] KIND_GREEDY = KIND_W'(0);
+  localparam logic [KIND_W-1:0] KIND_WEAR = KIND_W'(1);
+  localparam logic [KIND_W-1:0] KIND_RETIRE = KIND_W'(2);
 
-  // Pacing credit, wide enough for the product of two counts many times over
-  localparam int CREDIT_W = 2 * VCOUNT_W + 4;
-  localparam int DELTA_W = VCOUNT_W + 7;
-  localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
-  localparam logic [END_W-1:0] UNITS_END = END_W'(UNITS);
-
-  if (SUPERBLOCKS < 4 || (2 ** SB_AW) != SUPERBLOCKS) begin : g_bad_superblocks
+  if (SUPERBLOCKS < 4 || (2 ** SB_AW) != SUPERBLOCKS || SB_AW > SB_W) begin : g_bad_superblocks
     $error("cfl_gc_select needs a power of two of at least 4 superblocks");
   end
 
@@ -106,8 +103,8 @@ module cfl_gc_select
   logic [ECOUNT_W-1:0] max_ecount_r;
 
   // Walk queue
-  logic [1:0] walk_push;
-  logic [1:0][SB_AW-1:0] walk_push_sb;
+  logic [WALK_PUSHES-1:0] walk_push;
+  logic [WALK_PUSHES-1:0][SB_AW-1:0] walk_push_sb;
   logic walk_head_valid;
   logic [SB_AW-1:0] walk_head_sb;
   logic walk_pop;
@@ -130,10 +127,10 @@ module cfl_gc_select
   logic wear_forward_r;
   logic wear_forward_bank_r;
   logic [ECOUNT_W-1:0] wear_forward_data_r;
-  logic [1:0][VCOUNT_W-1:0] count_rdata;
-  logic [1:0][ECOUNT_W-1:0] wear_rdata;
-  logic [1:0][VCOUNT_W-1:0] count_word;
-  logic [1:0][ECOUNT_W-1:0] wear_word;
+  logic [BANKS-1:0][VCOUNT_W-1:0] count_rdata;
+  logic [BANKS-1:0][ECOUNT_W-1:0] wear_rdata;
+  logic [BANKS-1:0][VCOUNT_W-1:0] count_word;
+  logic [BANKS-1:0][ECOUNT_W-1:0] wear_word;
   logic [VCOUNT_W-1:0] own_count;
   logic [VCOUNT_W-1:0] sibling_count;
   logic [ECOUNT_W-1:0] own_ecount;
@@ -160,7 +157,7 @@ module cfl_gc_select
   // Retire queue
   logic retire_head_valid;
   logic [SB_AW-1:0] retire_head_sb;
-  logic [END_W-1:0] retire_head_end;
+  logic [OFFSET_W-1:0] retire_head_end;
   logic [RETIRE_FAILS-1:0] retire_head_fail_valid;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_head_fail_group;
   logic retire_pop;
@@ -172,44 +169,26 @@ module cfl_gc_select
   logic wear_due_r;
   logic [SB_AW-1:0] wear_sb_r;
   logic [ECOUNT_W-1:0] wear_spread;
-  logic [7:0] greedy_count_r;
+  logic [GREEDY_W-1:0] greedy_count_r;
   logic choose_idle;
   logic probe_load;
   logic [SB_AW-1:0] probe_sb;
-  logic [1:0] probe_kind;
+  logic [KIND_W-1:0] probe_kind;
   logic probe_valid_r;
   logic [SB_AW-1:0] probe_sb_r;
-  logic [1:0] probe_kind_r;
+  logic [KIND_W-1:0] probe_kind_r;
 
   // Offer and handover
   logic offer_valid_r;
   logic [SB_AW-1:0] offer_sb_r;
-  logic [1:0] offer_kind_r;
+  logic [KIND_W-1:0] offer_kind_r;
   logic [VCOUNT_W-1:0] offer_vcount_r;
-  logic [END_W-1:0] offer_end_r;
+  logic [OFFSET_W-1:0] offer_end_r;
   logic [RETIRE_FAILS-1:0] offer_fail_valid_r;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] offer_fail_group_r;
   logic handover;
   logic in_progress_r;
-  logic greedy_active_r;
   logic evt_victim_r;
-
-  // Pacing credit
-  logic [VCOUNT_W-1:0] credit_count_r;
-  logic [VCOUNT_W-1:0] credit_free_r;
-  logic placed_valid_r;
-  logic [5:0] placed_add_r;
-  logic [1:0] placed_sub_r;
-  logic delta_valid_r;
-  logic [DELTA_W-1:0] delta_r;
-  logic [CREDIT_W-1:0] credit_r;
-  logic credit_high;
-  logic credit_low;
-  logic credit_hold;
-  logic credit_positive;
-  logic pool_low;
-  logic gc_work;
-  logic hold_r;
 
   assign o_sweep_done = !sweep_r;
 
@@ -260,7 +239,7 @@ module cfl_gc_select
 
   // Mirror counts and erase counts in even and odd banks, so that a walk
   // reads its own superblock and the sibling in one cycle
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     cfl_ram_1r1w #(
         .DEPTH(PAIRS),
         .WIDTH(VCOUNT_W)
@@ -300,7 +279,7 @@ module cfl_gc_select
   end
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       count_word[b] = (count_forward_r && (count_forward_bank_r == 1'(b))) ?
           count_forward_data_r : count_rdata[b];
       wear_word[b] = (wear_forward_r && (wear_forward_bank_r == 1'(b))) ?
@@ -390,9 +369,9 @@ module cfl_gc_select
   // Start GC at the start level, stop it at the stop level between victims
   always_comb begin
     gc_active_nxt = gc_active_r;
-    if (i_free_count <= 11'(i_cfg.gc_start)) begin
+    if (i_free_count <= POOL_W'(i_cfg.gc_start)) begin
       gc_active_nxt = 1'b1;
-    end else if ((i_free_count >= 11'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
+    end else if ((i_free_count >= POOL_W'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
       gc_active_nxt = 1'b0;
     end
   end
@@ -470,62 +449,48 @@ module cfl_gc_select
   assign o_retire_fail_valid = offer_fail_valid_r;
   assign o_retire_fail_group = offer_fail_group_r;
 
-  // Weigh a cycle's placements by the greedy victim's live and free units.
-  // The placement counts are registered first, because they arrive late in
-  // the cycle.
-  always_ff @(posedge i_clk) begin
-    if (handover) begin
-      credit_count_r <= offer_vcount_r;
-      credit_free_r <= (offer_vcount_r < DATA_UNITS_COUNT) ? DATA_UNITS_COUNT - offer_vcount_r : '0;
-    end
-    placed_add_r <= i_credit_add;
-    placed_sub_r <= i_credit_sub;
-    delta_r <= DELTA_W'(credit_count_r * placed_add_r) - DELTA_W'(credit_free_r * placed_sub_r);
-  end
+  // Pace host placement against the victim in progress
+  cfl_gc_pace #(
+      .DATA_UNITS(DATA_UNITS)
+  ) u_pace (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_choose       (handover),
+      .i_choose_greedy(offer_kind_r == KIND_GREEDY),
+      .i_choose_vcount(offer_vcount_r),
+      .i_done         (i_victim_done),
+      .i_credit_add   (i_credit_add),
+      .i_credit_sub   (i_credit_sub),
+      .i_gc_work      (offer_valid_r || i_engine_busy),
+      .i_free_count   (i_free_count),
+      .i_gc_low       (i_cfg.gc_low),
+      .o_hold         (o_gc_hold_host)
+  );
 
-  // Stop the credit once it has passed a quarter of its range in the
-  // direction of the change. A change is far smaller than that quarter, so
-  // the sum never wraps and no carry-out has to be checked.
-  assign credit_high = !credit_r[CREDIT_W-1] && credit_r[CREDIT_W-2];
-  assign credit_low = credit_r[CREDIT_W-1] && !credit_r[CREDIT_W-2];
-  assign credit_hold = delta_r[DELTA_W-1] ? credit_low : credit_high;
-
-  // Hold the host while GC has work and either the credit is positive or
-  // the pool is at GC_LOW. GC has work from a victim's choice to its release.
-  assign credit_positive = !credit_r[CREDIT_W-1] && (credit_r != '0);
-  assign pool_low = i_free_count <= 11'(i_cfg.gc_low);
-  assign gc_work = offer_valid_r || i_engine_busy;
-
-  assign o_gc_hold_host = hold_r;
-  assign o_gc_active = gc_active_r;
+  assign o_gc_active  = gc_active_r;
   assign o_evt_victim = evt_victim_r;
 
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r         <= 1'b1;
-      sweep_index_r   <= '0;
-      closed_r        <= '0;
-      max_ecount_r    <= '0;
-      count_staged_r  <= 1'b0;
-      close_staged_r  <= 1'b0;
-      lane_valid_r    <= 1'b0;
-      lane_probe_r    <= 1'b0;
-      walk_valid_r    <= 1'b0;
-      walk_probe_r    <= 1'b0;
-      key_valid_r     <= 1'b0;
-      gc_active_r     <= 1'b0;
-      wear_due_r      <= 1'b0;
-      greedy_count_r  <= '0;
-      probe_valid_r   <= 1'b0;
-      offer_valid_r   <= 1'b0;
-      in_progress_r   <= 1'b0;
-      greedy_active_r <= 1'b0;
-      evt_victim_r    <= 1'b0;
-      placed_valid_r  <= 1'b0;
-      delta_valid_r   <= 1'b0;
-      credit_r        <= '0;
-      hold_r          <= 1'b0;
+      sweep_r        <= 1'b1;
+      sweep_index_r  <= '0;
+      count_staged_r <= 1'b0;
+      close_staged_r <= 1'b0;
+      closed_r       <= '0;
+      max_ecount_r   <= '0;
+      lane_valid_r   <= 1'b0;
+      lane_probe_r   <= 1'b0;
+      walk_valid_r   <= 1'b0;
+      walk_probe_r   <= 1'b0;
+      key_valid_r    <= 1'b0;
+      gc_active_r    <= 1'b0;
+      wear_due_r     <= 1'b0;
+      greedy_count_r <= '0;
+      probe_valid_r  <= 1'b0;
+      offer_valid_r  <= 1'b0;
+      in_progress_r  <= 1'b0;
+      evt_victim_r   <= 1'b0;
     end else begin
       // Sweep
       if (sweep_r) begin
@@ -562,7 +527,7 @@ module cfl_gc_select
         gc_active_r <= gc_active_nxt;
       end
       wear_due_r <= !wear_root_key[WEAR_KEY_W-1] && (wear_spread > i_cfg.wl_limit) &&
-          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > 11'(i_cfg.gc_low));
+          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > POOL_W'(i_cfg.gc_low));
       if (probe_load) begin
         probe_valid_r <= 1'b1;
       end else if (probe_grant) begin
@@ -576,28 +541,16 @@ module cfl_gc_select
         offer_valid_r <= 1'b0;
       end
       if (handover) begin
-        in_progress_r   <= 1'b1;
-        greedy_active_r <= offer_kind_r == KIND_GREEDY;
+        in_progress_r <= 1'b1;
         if (offer_kind_r == KIND_GREEDY) begin
-          greedy_count_r <= greedy_count_r + 8'(greedy_count_r != '1);
+          greedy_count_r <= greedy_count_r + GREEDY_W'(greedy_count_r != '1);
         end else if (offer_kind_r == KIND_WEAR) begin
           greedy_count_r <= '0;
         end
       end else if (i_victim_done) begin
-        in_progress_r   <= 1'b0;
-        greedy_active_r <= 1'b0;
+        in_progress_r <= 1'b0;
       end
-      evt_victim_r   <= handover;
-
-      // Pacing credit, counted only while a greedy victim is in progress
-      placed_valid_r <= greedy_active_r;
-      delta_valid_r  <= placed_valid_r;
-      if (handover || i_victim_done) begin
-        credit_r <= '0;
-      end else if (delta_valid_r && greedy_active_r && !credit_hold) begin
-        credit_r <= credit_r + {{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r};
-      end
-      hold_r <= gc_work && (credit_positive || pool_low);
+      evt_victim_r <= handover;
     end
   end
 
@@ -683,8 +636,12 @@ module cfl_gc_select
 
   // Geometry
   a_units_fit :
-  assert property (@(posedge i_clk) UNITS < 2 ** END_W)
+  assert property (@(posedge i_clk) UNITS < 2 ** OFFSET_W)
   else $error("cfl_gc_select: %0d units per superblock do not fit the end offset", UNITS);
+
+  a_pool_fits :
+  assert property (@(posedge i_clk) SUPERBLOCKS < 2 ** POOL_W)
+  else $error("cfl_gc_select: %0d superblocks do not fit the pool count", SUPERBLOCKS);
 
   // Reports
   a_quiet_in_sweep :
@@ -698,6 +655,10 @@ module cfl_gc_select
       (!i_sb_closed_valid || (32'(i_sb_closed_sb) < SUPERBLOCKS)) &&
       (!i_sb_retire_valid || (32'(i_sb_retire_sb) < SUPERBLOCKS)))
   else $error("cfl_gc_select: report names a superblock past the pool");
+
+  a_free_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_free_count) <= SUPERBLOCKS)
+  else $error("cfl_gc_select: free count %0d past the pool", i_free_count);
 
   a_vcount_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -774,28 +735,16 @@ module cfl_gc_select
       o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_retire_fail_valid == '0)
   else $error("cfl_gc_select: failed die groups on a victim that is not retired");
 
-  // Pacing
-  a_credit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !greedy_active_r |-> credit_r == '0)
-  else $error("cfl_gc_select: pacing credit moved with no greedy victim in progress");
-
-  a_hold_needs_work :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host |-> $past(gc_work))
-  else $error("cfl_gc_select: host held while GC has no work");
-
-  a_credit_hold_greedy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host && !$past(
-      pool_low
-  ) |-> $past(
-      greedy_active_r
-  ))
-  else $error("cfl_gc_select: credit hold with no greedy victim");
-
   // Wear leveling
+  a_spread_sign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
+  else $error("cfl_gc_select: erase-count root above the running maximum");
+
   logic pool_above_low_r;
 
   always_ff @(posedge i_clk) begin
-    pool_above_low_r <= i_free_count > 11'(i_cfg.gc_low);
+    pool_above_low_r <= i_free_count > POOL_W'(i_cfg.gc_low);
   end
 
   a_wear_gated :
@@ -803,11 +752,6 @@ module cfl_gc_select
       probe_load && (probe_kind == KIND_WEAR) |->
       (greedy_count_r >= i_cfg.wl_interval) && pool_above_low_r)
   else $error("cfl_gc_select: wear-leveling victim chosen against its interval or pool level");
-
-  a_spread_sign :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
-  else $error("cfl_gc_select: erase-count root above the running maximum");
 `endif
 
 endmodule
