@@ -62,6 +62,11 @@ module cfl_gc_select
   localparam int GREEDY_W = $bits(i_cfg.wl_interval);
   localparam int WALK_PUSHES = 2;
 
+  // The allocator counts a released superblock in its free count up to
+  // three cycles after the victim's done reaches this unit
+  localparam int RELEASE_SETTLE = 4;
+  localparam int SETTLE_W = $clog2(RELEASE_SETTLE + 1);
+
   // Superblock size in units, and the data units that exclude summaries
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int SUMMARY_UNITS = (UNITS + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
@@ -188,6 +193,7 @@ module cfl_gc_select
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] offer_fail_group_r;
   logic handover;
   logic in_progress_r;
+  logic [SETTLE_W-1:0] settle_r;
   logic evt_victim_r;
 
   assign o_sweep_done = !sweep_r;
@@ -385,9 +391,10 @@ module cfl_gc_select
 
   // Choose a victim kind. A root can name a superblock that has just left
   // CLOSED, so the probe checks the flag again and an empty probe starts the
-  // choice over.
+  // choice over. The next choice waits for the released victim to reach the
+  // free count, because the wear-leveling gate judges the pool with it.
   assign choose_idle = !sweep_r && !in_progress_r && !offer_valid_r && !probe_valid_r &&
-      !lane_probe_r && !walk_probe_r;
+      !lane_probe_r && !walk_probe_r && (settle_r == '0);
 
   always_comb begin
     probe_load = 1'b0;
@@ -490,6 +497,7 @@ module cfl_gc_select
       probe_valid_r  <= 1'b0;
       offer_valid_r  <= 1'b0;
       in_progress_r  <= 1'b0;
+      settle_r       <= '0;
       evt_victim_r   <= 1'b0;
     end else begin
       // Sweep
@@ -549,6 +557,11 @@ module cfl_gc_select
         end
       end else if (i_victim_done) begin
         in_progress_r <= 1'b0;
+      end
+      if (i_victim_done) begin
+        settle_r <= SETTLE_W'(RELEASE_SETTLE);
+      end else if (settle_r != '0) begin
+        settle_r <= settle_r - 1'b1;
       end
       evt_victim_r <= handover;
     end
