@@ -1,4 +1,4 @@
-// GC victim choice and pacing
+// GC victim choice
 module cfl_gc_select
   import cfl_pkg::*;
 #(
@@ -6,13 +6,12 @@ module cfl_gc_select
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
     parameter int SUPERBLOCKS = 1024,
-    // Every unit takes the whole geometry
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int USER_LBAS = 2 ** 27,
-    parameter int SEG_ENTRIES = 4096,
-    parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
-    /* verilator lint_on UNUSEDPARAM */
+    localparam int POOL_W = $clog2(2 ** SB_W + 1),
+    localparam int OFFSET_W = PPA_W - SB_W,
+    localparam int CREDIT_ADD_W = STREAM_W + PLANE_W + UNIT_W,
+    localparam int CREDIT_SUB_W = STREAM_W,
+    localparam int VICTIM_KINDS = 3,
+    localparam int KIND_W = $clog2(VICTIM_KINDS)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -23,67 +22,68 @@ module cfl_gc_select
     output logic o_sweep_done,
 
     // Superblock state from the allocator
-    input logic                i_vcount_valid,
-    input logic [    SB_W-1:0] i_vcount_sb,
-    input logic [VCOUNT_W-1:0] i_vcount,
-    input logic                i_sb_closed_valid,
-    input logic [    SB_W-1:0] i_sb_closed_sb,
-    input logic [ECOUNT_W-1:0] i_sb_closed_ecount,
-    input logic                i_sb_retire_valid,
-    input logic [    SB_W-1:0] i_sb_retire_sb,
-    input logic [        17:0] i_sb_retire_end,
-    input logic [        10:0] i_free_count,
+    input logic                                  i_vcount_valid,
+    input logic [        SB_W-1:0]               i_vcount_sb,
+    input logic [    VCOUNT_W-1:0]               i_vcount,
+    input logic                                  i_sb_closed_valid,
+    input logic [        SB_W-1:0]               i_sb_closed_sb,
+    input logic [    ECOUNT_W-1:0]               i_sb_closed_ecount,
+    input logic                                  i_sb_retire_valid,
+    input logic [        SB_W-1:0]               i_sb_retire_sb,
+    input logic [    OFFSET_W-1:0]               i_sb_retire_end,
+    input logic [RETIRE_FAILS-1:0]               i_sb_retire_fail_valid,
+    input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_sb_retire_fail_group,
+    input logic [      POOL_W-1:0]               i_free_count,
 
     // Pacing
-    input  logic [5:0] i_credit_add,
-    input  logic [1:0] i_credit_sub,
-    output logic       o_gc_hold_host,
-    output logic       o_gc_active,
+    input  logic [CREDIT_ADD_W-1:0] i_credit_add,
+    input  logic [CREDIT_SUB_W-1:0] i_credit_sub,
+    output logic                    o_gc_hold_host,
+    output logic                    o_gc_active,
 
     // Victim to the engine
-    output logic                o_victim_valid,
-    input  logic                i_victim_ready,
-    output logic [    SB_W-1:0] o_victim_sb,
-    output logic [         1:0] o_victim_kind,
-    output logic [VCOUNT_W-1:0] o_victim_vcount,
-    output logic [        17:0] o_victim_end,
-    input  logic                i_victim_done,
-    input  logic                i_engine_busy,
-    output logic                o_evt_victim
+    output logic                                  o_victim_valid,
+    input  logic                                  i_victim_ready,
+    output logic [        SB_W-1:0]               o_victim_sb,
+    output logic [      KIND_W-1:0]               o_victim_kind,
+    output logic [    VCOUNT_W-1:0]               o_victim_vcount,
+    output logic [    OFFSET_W-1:0]               o_victim_end,
+    output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
+    output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
+    input  logic                                  i_victim_done,
+    input  logic                                  i_engine_busy,
+    output logic                                  o_evt_victim
 );
 
   localparam int SB_AW = $clog2(SUPERBLOCKS);
   localparam int PAIR_W = SB_AW - 1;
-  localparam int PAIRS = SUPERBLOCKS / 2;
-  localparam int END_W = 18;
+  localparam int BANKS = 2;
+  localparam int PAIRS = SUPERBLOCKS / BANKS;
+  localparam int GREEDY_W = $bits(i_cfg.wl_interval);
+  localparam int WALK_PUSHES = 2;
+
+  // The allocator counts a released superblock in its free count up to
+  // three cycles after the victim's done reaches this unit
+  localparam int RELEASE_SETTLE = 4;
+  localparam int SETTLE_W = $clog2(RELEASE_SETTLE + 1);
 
   // Superblock size in units, and the data units that exclude summaries
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int SUMMARY_UNITS = (UNITS + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
   localparam int DATA_UNITS = UNITS - SUMMARY_UNITS;
+  localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
+  localparam logic [OFFSET_W-1:0] UNITS_END = OFFSET_W'(UNITS);
 
   // Tree keys carry a leading one for superblocks that are not CLOSED
   localparam int COUNT_KEY_W = VCOUNT_W + 1;
   localparam int WEAR_KEY_W = ECOUNT_W + 1;
 
   // Victim kinds
-  localparam logic [1:0] KIND_GREEDY = 2'd0;
-  localparam logic [1:0] KIND_WEAR = 2'd1;
-  localparam logic [1:0] KIND_RETIRE = 2'd2;
+  localparam logic [KIND_W-1:0] KIND_GREEDY = KIND_W'(0);
+  localparam logic [KIND_W-1:0] KIND_WEAR = KIND_W'(1);
+  localparam logic [KIND_W-1:0] KIND_RETIRE = KIND_W'(2);
 
-  // Pending walks are found in two steps, a group and then a bit in it
-  localparam int GROUP_BITS = (SB_AW + 1) / 2;
-  localparam int GROUP = 2 ** GROUP_BITS;
-  localparam int GROUPS = SUPERBLOCKS / GROUP;
-  localparam int GROUPS_W = SB_AW - GROUP_BITS;
-
-  // Pacing credit, wide enough for the product of two counts many times over
-  localparam int CREDIT_W = 2 * VCOUNT_W + 4;
-  localparam int DELTA_W = VCOUNT_W + 7;
-  localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
-  localparam logic [END_W-1:0] UNITS_END = END_W'(UNITS);
-
-  if (SUPERBLOCKS < 4 || (2 ** SB_AW) != SUPERBLOCKS) begin : g_bad_superblocks
+  if (SUPERBLOCKS < 4 || (2 ** SB_AW) != SUPERBLOCKS || SB_AW > SB_W) begin : g_bad_superblocks
     $error("cfl_gc_select needs a power of two of at least 4 superblocks");
   end
 
@@ -98,22 +98,22 @@ module cfl_gc_select
   logic [SB_AW-1:0] count_sb;
   logic [SB_AW-1:0] close_sb;
   logic [SB_AW-1:0] retire_sb;
+  logic count_staged_r;
+  logic close_staged_r;
+  logic [SB_AW-1:0] count_staged_sb_r;
+  logic [SB_AW-1:0] close_staged_sb_r;
 
   // CLOSED flags and the running maximum erase count
   logic [SUPERBLOCKS-1:0] closed_r;
   logic [ECOUNT_W-1:0] max_ecount_r;
 
-  // Pending walks
-  logic [SUPERBLOCKS-1:0] pending_r;
-  logic [SUPERBLOCKS-1:0] pending_set;
-  logic [SUPERBLOCKS-1:0] pending_clear;
-  logic [SUPERBLOCKS-1:0] ahead;
-  logic [SB_AW-1:0] last_r;
-  logic [SB_AW-1:0] first_ahead;
-  logic [SB_AW-1:0] first_pending;
-  logic [SB_AW-1:0] pick_sb;
-  logic pick_take;
-  logic pick_started_r;
+  // Walk queue
+  logic [WALK_PUSHES-1:0] walk_push;
+  logic [WALK_PUSHES-1:0][SB_AW-1:0] walk_push_sb;
+  logic walk_head_valid;
+  logic [SB_AW-1:0] walk_head_sb;
+  logic walk_pop;
+  logic walks_empty;
   logic probe_grant;
 
   // Walk lane, entry cycle
@@ -132,10 +132,10 @@ module cfl_gc_select
   logic wear_forward_r;
   logic wear_forward_bank_r;
   logic [ECOUNT_W-1:0] wear_forward_data_r;
-  logic [1:0][VCOUNT_W-1:0] count_rdata;
-  logic [1:0][ECOUNT_W-1:0] wear_rdata;
-  logic [1:0][VCOUNT_W-1:0] count_word;
-  logic [1:0][ECOUNT_W-1:0] wear_word;
+  logic [BANKS-1:0][VCOUNT_W-1:0] count_rdata;
+  logic [BANKS-1:0][ECOUNT_W-1:0] wear_rdata;
+  logic [BANKS-1:0][VCOUNT_W-1:0] count_word;
+  logic [BANKS-1:0][ECOUNT_W-1:0] wear_word;
   logic [VCOUNT_W-1:0] own_count;
   logic [VCOUNT_W-1:0] sibling_count;
   logic [ECOUNT_W-1:0] own_ecount;
@@ -160,16 +160,12 @@ module cfl_gc_select
   logic [SB_AW-1:0] wear_root_sb;
 
   // Retire queue
-  logic [SB_AW-1:0] retire_wr_r;
-  logic [SB_AW-1:0] retire_rd_r;
-  logic [SB_AW:0] retire_stored_r;
-  logic retire_fetch;
-  logic retire_fetch_r;
+  logic retire_head_valid;
+  logic [SB_AW-1:0] retire_head_sb;
+  logic [OFFSET_W-1:0] retire_head_end;
+  logic [RETIRE_FAILS-1:0] retire_head_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_head_fail_group;
   logic retire_pop;
-  logic retire_head_valid_r;
-  logic [SB_AW-1:0] retire_head_sb_r;
-  logic [END_W-1:0] retire_head_end_r;
-  logic [SB_AW+END_W-1:0] retire_rdata;
   logic retire_waiting;
 
   // Victim choice
@@ -178,39 +174,27 @@ module cfl_gc_select
   logic wear_due_r;
   logic [SB_AW-1:0] wear_sb_r;
   logic [ECOUNT_W-1:0] wear_spread;
-  logic [7:0] greedy_count_r;
+  logic [GREEDY_W-1:0] greedy_count_r;
   logic choose_idle;
   logic probe_load;
   logic [SB_AW-1:0] probe_sb;
-  logic [1:0] probe_kind;
+  logic [KIND_W-1:0] probe_kind;
   logic probe_valid_r;
   logic [SB_AW-1:0] probe_sb_r;
-  logic [1:0] probe_kind_r;
+  logic [KIND_W-1:0] probe_kind_r;
 
   // Offer and handover
   logic offer_valid_r;
   logic [SB_AW-1:0] offer_sb_r;
-  logic [1:0] offer_kind_r;
+  logic [KIND_W-1:0] offer_kind_r;
   logic [VCOUNT_W-1:0] offer_vcount_r;
-  logic [END_W-1:0] offer_end_r;
+  logic [OFFSET_W-1:0] offer_end_r;
+  logic [RETIRE_FAILS-1:0] offer_fail_valid_r;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] offer_fail_group_r;
   logic handover;
   logic in_progress_r;
-  logic greedy_active_r;
+  logic [SETTLE_W-1:0] settle_r;
   logic evt_victim_r;
-
-  // Pacing credit
-  logic [VCOUNT_W-1:0] credit_count_r;
-  logic [VCOUNT_W-1:0] credit_free_r;
-  logic placed_valid_r;
-  logic [5:0] placed_add_r;
-  logic [1:0] placed_sub_r;
-  logic delta_valid_r;
-  logic [DELTA_W-1:0] delta_r;
-  logic [CREDIT_W-1:0] credit_r;
-  logic credit_high;
-  logic credit_low;
-  logic credit_hold;
-  logic hold_r;
 
   assign o_sweep_done = !sweep_r;
 
@@ -222,77 +206,46 @@ module cfl_gc_select
   assign close_sb = i_sb_closed_sb[SB_AW-1:0];
   assign retire_sb = i_sb_retire_sb[SB_AW-1:0];
 
-  // Mark a walk for each count change of a CLOSED superblock and for each
-  // closed report. Repeats before the walk starts need no walk of their own,
-  // because a walk reads the mirror as it is when the walk starts.
-  always_comb begin
-    pending_set = '0;
-    if (count_event && closed_r[count_sb]) begin
-      pending_set[count_sb] = 1'b1;
-    end
-    if (close_event) begin
-      pending_set[close_sb] = 1'b1;
-    end
+  // Stage the reports for the walk queue. A walk reads the mirror in the
+  // cycle after it leaves the queue, so a report joins the queue a cycle
+  // after its mirror write and every walk still sees it.
+  always_ff @(posedge i_clk) begin
+    count_staged_sb_r <= count_sb;
+    close_staged_sb_r <= close_sb;
   end
 
-  // Find the lowest set bit, first its group and then the bit in the group
-  function automatic logic [SB_AW-1:0] lowest_set(logic [SUPERBLOCKS-1:0] bits);
-    logic [GROUPS-1:0] group_any;
-    logic [GROUPS_W-1:0] group;
-    logic [GROUP-1:0] word;
-    logic [GROUP_BITS-1:0] offset;
-    for (int g = 0; g < GROUPS; g++) begin
-      group_any[g] = bits[g*GROUP+:GROUP] != '0;
-    end
-    group = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (group_any[g]) begin
-        group = GROUPS_W'(g);
-      end
-    end
-    word   = bits[group*GROUP+:GROUP];
-    offset = '0;
-    for (int i = GROUP - 1; i >= 0; i--) begin
-      if (word[i]) begin
-        offset = GROUP_BITS'(i);
-      end
-    end
-    return {group, offset};
-  endfunction
+  // Ask for a walk on each count change of a CLOSED superblock and on each
+  // closed report
+  assign walk_push[0] = count_staged_r && closed_r[count_staged_sb_r] &&
+      !(close_staged_r && (close_staged_sb_r == count_staged_sb_r));
+  assign walk_push[1] = close_staged_r;
+  assign walk_push_sb[0] = count_staged_sb_r;
+  assign walk_push_sb[1] = close_staged_sb_r;
 
-  // A picked walk leaves its mark one cycle later, when it enters the lane,
-  // so the search skips the superblock picked last in that cycle
-  always_comb begin
-    pending_clear = '0;
-    if (pick_started_r) begin
-      pending_clear[last_r] = 1'b1;
-    end
-  end
-
-  // Take the first pending walk past the last one picked, or else the first
-  // of all, so that every pending walk starts within one pass. Both searches
-  // run side by side.
-  always_comb begin
-    for (int i = 0; i < SUPERBLOCKS; i++) begin
-      ahead[i] = pending_r[i] && (SB_AW'(i) > last_r);
-    end
-  end
-
-  assign first_ahead = lowest_set(ahead);
-  assign first_pending = lowest_set(pending_r & ~pending_clear);
-  assign pick_sb = (ahead != '0) ? first_ahead : first_pending;
-
-  // Give the lane to a victim probe first, then to a pending walk
+  // Give the lane to a victim probe first, then to a queued walk
   assign probe_grant = !sweep_r && probe_valid_r;
-  assign pick_take = !sweep_r && !probe_valid_r && ((pending_r & ~pending_clear) != '0);
+  assign walk_pop = !sweep_r && !probe_valid_r && walk_head_valid;
+
+  cfl_gc_walkq #(
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_walkq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(walk_push),
+      .i_push_sb   (walk_push_sb),
+      .o_head_valid(walk_head_valid),
+      .o_head_sb   (walk_head_sb),
+      .i_pop       (walk_pop),
+      .o_empty     (walks_empty)
+  );
 
   always_ff @(posedge i_clk) begin
-    lane_sb_r <= probe_valid_r ? probe_sb_r : pick_sb;
+    lane_sb_r <= probe_valid_r ? probe_sb_r : walk_head_sb;
   end
 
   // Mirror counts and erase counts in even and odd banks, so that a walk
   // reads its own superblock and the sibling in one cycle
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     cfl_ram_1r1w #(
         .DEPTH(PAIRS),
         .WIDTH(VCOUNT_W)
@@ -332,7 +285,7 @@ module cfl_gc_select
   end
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       count_word[b] = (count_forward_r && (count_forward_bank_r == 1'(b))) ?
           count_forward_data_r : count_rdata[b];
       wear_word[b] = (wear_forward_r && (wear_forward_bank_r == 1'(b))) ?
@@ -397,38 +350,34 @@ module cfl_gc_select
       .o_root_leaf       (wear_root_sb)
   );
 
-  // Queue superblocks to retire. Each superblock is reported at most once
-  // before its release, so a queue of every superblock never overflows.
-  assign retire_fetch = (retire_stored_r != '0) && !retire_head_valid_r && !retire_fetch_r;
+  // Queue superblocks to retire with their failed die groups
   assign retire_pop = take && (probe_kind_r == KIND_RETIRE);
-  assign retire_waiting = (retire_stored_r != '0) || retire_fetch_r;
 
-  cfl_ram_1r1w #(
-      .DEPTH(SUPERBLOCKS),
-      .WIDTH(SB_AW + END_W)
-  ) u_retire_ram (
-      .i_clk  (i_clk),
-      .i_re   (retire_fetch),
-      .i_raddr(retire_rd_r),
-      .o_rdata(retire_rdata),
-      .i_we   (retire_event),
-      .i_waddr(retire_wr_r),
-      .i_wdata({retire_sb, i_sb_retire_end})
+  cfl_gc_retireq #(
+      .SUPERBLOCKS(SUPERBLOCKS)
+  ) u_retireq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_push           (retire_event),
+      .i_push_sb        (retire_sb),
+      .i_push_end       (i_sb_retire_end),
+      .i_push_fail_valid(i_sb_retire_fail_valid),
+      .i_push_fail_group(i_sb_retire_fail_group),
+      .o_head_valid     (retire_head_valid),
+      .o_head_sb        (retire_head_sb),
+      .o_head_end       (retire_head_end),
+      .o_head_fail_valid(retire_head_fail_valid),
+      .o_head_fail_group(retire_head_fail_group),
+      .i_pop            (retire_pop),
+      .o_waiting        (retire_waiting)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (retire_fetch_r) begin
-      retire_head_sb_r  <= retire_rdata[SB_AW+END_W-1:END_W];
-      retire_head_end_r <= retire_rdata[END_W-1:0];
-    end
-  end
 
   // Start GC at the start level, stop it at the stop level between victims
   always_comb begin
     gc_active_nxt = gc_active_r;
-    if (i_free_count <= 11'(i_cfg.gc_start)) begin
+    if (i_free_count <= POOL_W'(i_cfg.gc_start)) begin
       gc_active_nxt = 1'b1;
-    end else if ((i_free_count >= 11'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
+    end else if ((i_free_count >= POOL_W'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
       gc_active_nxt = 1'b0;
     end
   end
@@ -442,18 +391,19 @@ module cfl_gc_select
 
   // Choose a victim kind. A root can name a superblock that has just left
   // CLOSED, so the probe checks the flag again and an empty probe starts the
-  // choice over.
+  // choice over. The next choice waits for the released victim to reach the
+  // free count, because the wear-leveling gate judges the pool with it.
   assign choose_idle = !sweep_r && !in_progress_r && !offer_valid_r && !probe_valid_r &&
-      !lane_probe_r && !walk_probe_r;
+      !lane_probe_r && !walk_probe_r && (settle_r == '0);
 
   always_comb begin
     probe_load = 1'b0;
     probe_sb   = count_root_sb;
     probe_kind = KIND_GREEDY;
     if (choose_idle) begin
-      if (retire_head_valid_r) begin
+      if (retire_head_valid) begin
         probe_load = 1'b1;
-        probe_sb   = retire_head_sb_r;
+        probe_sb   = retire_head_sb;
         probe_kind = KIND_RETIRE;
       end else if (!retire_waiting && gc_active_r) begin
         if (wear_due_r) begin
@@ -480,7 +430,15 @@ module cfl_gc_select
       offer_sb_r     <= walk_sb_r;
       offer_kind_r   <= probe_kind_r;
       offer_vcount_r <= own_count;
-      offer_end_r    <= (probe_kind_r == KIND_RETIRE) ? retire_head_end_r : UNITS_END;
+      if (probe_kind_r == KIND_RETIRE) begin
+        offer_end_r        <= retire_head_end;
+        offer_fail_valid_r <= retire_head_fail_valid;
+        offer_fail_group_r <= retire_head_fail_group;
+      end else begin
+        offer_end_r        <= UNITS_END;
+        offer_fail_valid_r <= '0;
+        offer_fail_group_r <= '0;
+      end
     end
   end
 
@@ -495,63 +453,52 @@ module cfl_gc_select
   assign o_victim_kind = offer_kind_r;
   assign o_victim_vcount = offer_vcount_r;
   assign o_victim_end = offer_end_r;
+  assign o_retire_fail_valid = offer_fail_valid_r;
+  assign o_retire_fail_group = offer_fail_group_r;
 
-  // Weigh a cycle's placements by the greedy victim's live and free units.
-  // The placement counts are registered first, because they arrive late in
-  // the cycle.
-  always_ff @(posedge i_clk) begin
-    if (handover) begin
-      credit_count_r <= offer_vcount_r;
-      credit_free_r <= (offer_vcount_r < DATA_UNITS_COUNT) ? DATA_UNITS_COUNT - offer_vcount_r : '0;
-    end
-    placed_add_r <= i_credit_add;
-    placed_sub_r <= i_credit_sub;
-    delta_r <= DELTA_W'(credit_count_r * placed_add_r) - DELTA_W'(credit_free_r * placed_sub_r);
-  end
+  // Pace host placement against the victim in progress
+  cfl_gc_pace #(
+      .DATA_UNITS(DATA_UNITS)
+  ) u_pace (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_choose       (handover),
+      .i_choose_greedy(offer_kind_r == KIND_GREEDY),
+      .i_choose_vcount(offer_vcount_r),
+      .i_done         (i_victim_done),
+      .i_credit_add   (i_credit_add),
+      .i_credit_sub   (i_credit_sub),
+      .i_gc_work      (offer_valid_r || i_engine_busy),
+      .i_free_count   (i_free_count),
+      .i_gc_low       (i_cfg.gc_low),
+      .o_hold         (o_gc_hold_host)
+  );
 
-  // Stop the credit once it has passed a quarter of its range in the
-  // direction of the change. A change is far smaller than that quarter, so
-  // the sum never wraps and no carry-out has to be checked.
-  assign credit_high = !credit_r[CREDIT_W-1] && credit_r[CREDIT_W-2];
-  assign credit_low = credit_r[CREDIT_W-1] && !credit_r[CREDIT_W-2];
-  assign credit_hold = delta_r[DELTA_W-1] ? credit_low : credit_high;
-
-  assign o_gc_hold_host = hold_r;
-  assign o_gc_active = gc_active_r;
+  assign o_gc_active  = gc_active_r;
   assign o_evt_victim = evt_victim_r;
 
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r             <= 1'b1;
-      sweep_index_r       <= '0;
-      closed_r            <= '0;
-      max_ecount_r        <= '0;
-      pending_r           <= '0;
-      last_r              <= '0;
-      pick_started_r      <= 1'b0;
-      lane_valid_r        <= 1'b0;
-      lane_probe_r        <= 1'b0;
-      walk_valid_r        <= 1'b0;
-      walk_probe_r        <= 1'b0;
-      key_valid_r         <= 1'b0;
-      retire_wr_r         <= '0;
-      retire_rd_r         <= '0;
-      retire_stored_r     <= '0;
-      retire_fetch_r      <= 1'b0;
-      retire_head_valid_r <= 1'b0;
-      gc_active_r         <= 1'b0;
-      wear_due_r          <= 1'b0;
-      greedy_count_r      <= '0;
-      probe_valid_r       <= 1'b0;
-      offer_valid_r       <= 1'b0;
-      in_progress_r       <= 1'b0;
-      greedy_active_r     <= 1'b0;
-      evt_victim_r        <= 1'b0;
-      placed_valid_r      <= 1'b0;
-      delta_valid_r       <= 1'b0;
-      credit_r            <= '0;
-      hold_r              <= 1'b0;
+      sweep_r        <= 1'b1;
+      sweep_index_r  <= '0;
+      count_staged_r <= 1'b0;
+      close_staged_r <= 1'b0;
+      closed_r       <= '0;
+      max_ecount_r   <= '0;
+      lane_valid_r   <= 1'b0;
+      lane_probe_r   <= 1'b0;
+      walk_valid_r   <= 1'b0;
+      walk_probe_r   <= 1'b0;
+      key_valid_r    <= 1'b0;
+      gc_active_r    <= 1'b0;
+      wear_due_r     <= 1'b0;
+      greedy_count_r <= '0;
+      probe_valid_r  <= 1'b0;
+      offer_valid_r  <= 1'b0;
+      in_progress_r  <= 1'b0;
+      settle_r       <= '0;
+      evt_victim_r   <= 1'b0;
     end else begin
       // Sweep
       if (sweep_r) begin
@@ -560,6 +507,10 @@ module cfl_gc_select
           sweep_r <= 1'b0;
         end
       end
+
+      // Staged reports
+      count_staged_r <= count_event;
+      close_staged_r <= close_event;
 
       // CLOSED flags
       if (take) begin
@@ -572,41 +523,19 @@ module cfl_gc_select
         end
       end
 
-      // Pending walks
-      pending_r <= (pending_r & ~pending_clear) | pending_set;
-      if (pick_take) begin
-        last_r <= pick_sb;
-      end
-      pick_started_r <= pick_take;
-
       // Walk lane
-      lane_valid_r <= probe_grant || pick_take;
+      lane_valid_r <= probe_grant || walk_pop;
       lane_probe_r <= probe_grant;
       walk_valid_r <= lane_valid_r;
       walk_probe_r <= lane_valid_r && lane_probe_r;
-      key_valid_r <= walk_valid_r;
-
-      // Retire queue
-      if (retire_event) begin
-        retire_wr_r <= retire_wr_r + 1'b1;
-      end
-      if (retire_fetch) begin
-        retire_rd_r <= retire_rd_r + 1'b1;
-      end
-      retire_stored_r <= retire_stored_r + (SB_AW + 1)'(retire_event) - (SB_AW + 1)'(retire_fetch);
-      retire_fetch_r  <= retire_fetch;
-      if (retire_fetch_r) begin
-        retire_head_valid_r <= 1'b1;
-      end else if (retire_pop) begin
-        retire_head_valid_r <= 1'b0;
-      end
+      key_valid_r  <= walk_valid_r;
 
       // Choice
       if (!sweep_r) begin
         gc_active_r <= gc_active_nxt;
       end
       wear_due_r <= !wear_root_key[WEAR_KEY_W-1] && (wear_spread > i_cfg.wl_limit) &&
-          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > 11'(i_cfg.gc_reserve));
+          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > POOL_W'(i_cfg.gc_low));
       if (probe_load) begin
         probe_valid_r <= 1'b1;
       end else if (probe_grant) begin
@@ -620,28 +549,21 @@ module cfl_gc_select
         offer_valid_r <= 1'b0;
       end
       if (handover) begin
-        in_progress_r   <= 1'b1;
-        greedy_active_r <= offer_kind_r == KIND_GREEDY;
+        in_progress_r <= 1'b1;
         if (offer_kind_r == KIND_GREEDY) begin
-          greedy_count_r <= greedy_count_r + 8'(greedy_count_r != '1);
+          greedy_count_r <= greedy_count_r + GREEDY_W'(greedy_count_r != '1);
         end else if (offer_kind_r == KIND_WEAR) begin
           greedy_count_r <= '0;
         end
       end else if (i_victim_done) begin
-        in_progress_r   <= 1'b0;
-        greedy_active_r <= 1'b0;
+        in_progress_r <= 1'b0;
       end
-      evt_victim_r   <= handover;
-
-      // Pacing credit, counted only while a greedy victim is in progress
-      placed_valid_r <= greedy_active_r;
-      delta_valid_r  <= placed_valid_r;
-      if (handover || i_victim_done) begin
-        credit_r <= '0;
-      end else if (delta_valid_r && greedy_active_r && !credit_hold) begin
-        credit_r <= credit_r + {{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r};
+      if (i_victim_done) begin
+        settle_r <= SETTLE_W'(RELEASE_SETTLE);
+      end else if (settle_r != '0) begin
+        settle_r <= settle_r - 1'b1;
       end
-      hold_r <= !credit_r[CREDIT_W-1] && (credit_r != '0) && i_engine_busy;
+      evt_victim_r <= handover;
     end
   end
 
@@ -652,7 +574,7 @@ module cfl_gc_select
   logic [SB_AW-1:0] mirror_count_sb;
   logic [WEAR_KEY_W-1:0] mirror_wear_key;
   logic [SB_AW-1:0] mirror_wear_sb;
-  logic [7:0] idle_cycles_r;
+  int idle_cycles_r;
   logic settled;
 
   // Mirror the reports in flops
@@ -693,15 +615,15 @@ module cfl_gc_select
   // Count the cycles since the last walk started
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || lane_valid_r) begin
-      idle_cycles_r <= '0;
-    end else if (idle_cycles_r != '1) begin
-      idle_cycles_r <= idle_cycles_r + 1'b1;
+      idle_cycles_r <= 0;
+    end else if (idle_cycles_r <= SB_AW + 2) begin
+      idle_cycles_r <= idle_cycles_r + 1;
     end
   end
 
   // Nothing waits for a walk, and the last walk has reached both roots
-  assign settled = !sweep_r && (pending_r == '0) && !probe_valid_r && !lane_valid_r &&
-      (32'(idle_cycles_r) > SB_AW + 2);
+  assign settled = !sweep_r && walks_empty && !count_staged_r && !close_staged_r &&
+      !probe_valid_r && !lane_valid_r && (idle_cycles_r > SB_AW + 2);
 
   a_roots_are_minimum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -727,8 +649,12 @@ module cfl_gc_select
 
   // Geometry
   a_units_fit :
-  assert property (@(posedge i_clk) UNITS < 2 ** END_W)
+  assert property (@(posedge i_clk) UNITS < 2 ** OFFSET_W)
   else $error("cfl_gc_select: %0d units per superblock do not fit the end offset", UNITS);
+
+  a_pool_fits :
+  assert property (@(posedge i_clk) SUPERBLOCKS < 2 ** POOL_W)
+  else $error("cfl_gc_select: %0d superblocks do not fit the pool count", SUPERBLOCKS);
 
   // Reports
   a_quiet_in_sweep :
@@ -742,6 +668,10 @@ module cfl_gc_select
       (!i_sb_closed_valid || (32'(i_sb_closed_sb) < SUPERBLOCKS)) &&
       (!i_sb_retire_valid || (32'(i_sb_retire_sb) < SUPERBLOCKS)))
   else $error("cfl_gc_select: report names a superblock past the pool");
+
+  a_free_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_free_count) <= SUPERBLOCKS)
+  else $error("cfl_gc_select: free count %0d past the pool", i_free_count);
 
   a_vcount_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -761,43 +691,31 @@ module cfl_gc_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_done |-> in_progress_r)
   else $error("cfl_gc_select: victim done with no victim in progress");
 
-  // Every pending walk starts within a bound, though a probe may take one
-  // lane cycle in four
-  for (genvar i = 0; i < SUPERBLOCKS; i++) begin : g_pending_age
-    int age_r;
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !pending_r[i] || (pick_take && (pick_sb == SB_AW'(i)))) begin
-        age_r <= 0;
-      end else begin
-        age_r <= age_r + 1;
-      end
-    end
-
-    a_pending_starts :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r < 2 * SUPERBLOCKS + 8)
-    else $error("cfl_gc_select: walk of superblock %0d waits too long", i);
-  end
-
-  // A pending walk leaves its mark only as it enters the lane
-  a_pick_enters_lane :
+  // A queued walk waits at most for one probe
+  a_walk_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_take |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
-      pick_sb
+      walk_head_valid && !walk_pop && !sweep_r |=> walk_pop)
+  else $error("cfl_gc_select: queued walk of superblock %0d held back", walk_head_sb);
+
+  a_pop_enters_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_pop |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
+      walk_head_sb
   )))
-  else $error("cfl_gc_select: pending walk dropped");
-
-  // Queues
-  a_retire_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire_event |-> 32'(retire_stored_r) + 32'(retire_head_valid_r) + 32'(retire_fetch_r) <
-      SUPERBLOCKS)
-  else $error("cfl_gc_select: retire queue overflow");
+  else $error("cfl_gc_select: queued walk dropped");
 
   // Victim offer
   a_victim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
-      {o_victim_sb, o_victim_kind, o_victim_vcount, o_victim_end}
+      {
+        o_victim_sb,
+        o_victim_kind,
+        o_victim_vcount,
+        o_victim_end,
+        o_retire_fail_valid,
+        o_retire_fail_group
+      }
   ))
   else $error("cfl_gc_select: victim offer changed before it was taken");
 
@@ -825,22 +743,28 @@ module cfl_gc_select
       o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_victim_vcount <= DATA_UNITS_COUNT)
   else $error("cfl_gc_select: victim count %0d past the data units", o_victim_vcount);
 
-  // Pacing
-  a_credit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !greedy_active_r |-> credit_r == '0)
-  else $error("cfl_gc_select: pacing credit moved with no greedy victim in progress");
-
-  a_hold_needs_victim :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gc_hold_host |-> $past(
-      greedy_active_r
-  ))
-  else $error("cfl_gc_select: host held with no greedy victim");
+  a_fails_only_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_retire_fail_valid == '0)
+  else $error("cfl_gc_select: failed die groups on a victim that is not retired");
 
   // Wear leveling
   a_spread_sign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
   else $error("cfl_gc_select: erase-count root above the running maximum");
+
+  logic pool_above_low_r;
+
+  always_ff @(posedge i_clk) begin
+    pool_above_low_r <= i_free_count > POOL_W'(i_cfg.gc_low);
+  end
+
+  a_wear_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      probe_load && (probe_kind == KIND_WEAR) |->
+      (greedy_count_r >= i_cfg.wl_interval) && pool_above_low_r)
+  else $error("cfl_gc_select: wear-leveling victim chosen against its interval or pool level");
 `endif
 
 endmodule
