@@ -10,6 +10,7 @@ module cfl_gc
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
+    parameter bit LOCAL_COUNT_ANSWER = 0,
     // Every unit takes the whole parameter set
     /* verilator lint_off UNUSEDPARAM */
     parameter bit HOST_MAP_EN = 1,
@@ -47,6 +48,14 @@ module cfl_gc
     output sb_release_t            o_release,
     output logic                   o_clear_count_valid,
     output logic        [SB_W-1:0] o_clear_count_sb,
+
+    // Count query to the allocator
+    output logic                o_vquery_valid,
+    input  logic                i_vquery_ready,
+    output logic [    SB_W-1:0] o_vquery_sb,
+    input  logic                i_vanswer_valid,
+    input  logic [    SB_W-1:0] i_vanswer_sb,
+    input  logic [VCOUNT_W-1:0] i_vanswer_count,
 
     // Reads through the flash scheduler
     output logic      o_grd_valid,
@@ -114,6 +123,11 @@ module cfl_gc
   logic [        17:0] victim_end;
   logic                victim_done;
   logic                engine_busy;
+  logic                vquery_valid;
+  logic                vquery_ready;
+  logic                vanswer_valid;
+  logic [    SB_W-1:0] vanswer_sb;
+  logic [VCOUNT_W-1:0] vanswer_count;
 
   assign o_sweep_done = select_sweep_done && engine_sweep_done;
 
@@ -172,14 +186,16 @@ module cfl_gc
       .o_victim_ready        (victim_ready),
       .i_victim_sb           (victim_sb),
       .i_victim_kind         (victim_kind),
-      .i_victim_vcount       (victim_vcount),
       .i_victim_end          (victim_end),
       .o_victim_done         (victim_done),
       .o_engine_busy         (engine_busy),
       .o_gc_pad              (o_gc_pad),
-      .i_vcount_valid        (i_vcount_valid),
-      .i_vcount_sb           (i_vcount_sb),
-      .i_vcount              (i_vcount),
+      .o_vquery_valid        (vquery_valid),
+      .i_vquery_ready        (vquery_ready),
+      .o_vquery_sb           (o_vquery_sb),
+      .i_vanswer_valid       (vanswer_valid),
+      .i_vanswer_sb          (vanswer_sb),
+      .i_vanswer_count       (vanswer_count),
       .o_reloc_valid         (o_reloc_valid),
       .i_reloc_ready         (i_reloc_ready),
       .o_reloc               (o_reloc),
@@ -235,5 +251,95 @@ module cfl_gc
       .o_evt_cas_fail        (o_evt_cas_fail),
       .o_evt_map_loss_cleared(o_evt_map_loss_cleared)
   );
+
+  // Answer the count query locally while the allocator does not. The local
+  // answer follows the count reports and is given after a fixed settle time,
+  // so a report held back longer than that is missed.
+  if (LOCAL_COUNT_ANSWER) begin : g_local_answer
+    localparam int HISTORY = 8;
+    localparam int SETTLE = 32;
+    localparam int SETTLE_W = $clog2(SETTLE + 1);
+
+    logic                              query_r;
+    logic [SETTLE_W-1:0]               settle_r;
+    logic [    SB_W-1:0]               sb_r;
+    logic [VCOUNT_W-1:0]               count_r;
+    logic [VCOUNT_W-1:0]               start_count;
+    logic [ HISTORY-1:0]               history_valid_r;
+    logic [ HISTORY-1:0][    SB_W-1:0] history_sb_r;
+    logic [ HISTORY-1:0][VCOUNT_W-1:0] history_count_r;
+
+    // Follow the victim's count from the handover on
+    always_comb begin
+      start_count = victim_vcount;
+      for (int index = HISTORY - 1; index >= 0; index--) begin
+        if (history_valid_r[index] && (history_sb_r[index] == victim_sb)) begin
+          start_count = history_count_r[index];
+        end
+      end
+      if (i_vcount_valid && (i_vcount_sb == victim_sb)) begin
+        start_count = i_vcount;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        history_valid_r <= '0;
+        query_r <= 1'b0;
+        settle_r <= '0;
+        sb_r <= '0;
+        count_r <= '0;
+      end else begin
+        if (i_vcount_valid) begin
+          history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
+        end
+        if (victim_valid && victim_ready) begin
+          sb_r <= victim_sb;
+          count_r <= start_count;
+        end else if (i_vcount_valid && (i_vcount_sb == sb_r)) begin
+          count_r <= i_vcount;
+        end
+        if (vquery_valid && vquery_ready) begin
+          query_r  <= 1'b1;
+          settle_r <= SETTLE_W'(SETTLE);
+        end else if (query_r && (settle_r != '0)) begin
+          settle_r <= settle_r - 1'b1;
+        end else begin
+          query_r <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_vcount_valid) begin
+        history_sb_r    <= {history_sb_r[HISTORY-2:0], i_vcount_sb};
+        history_count_r <= {history_count_r[HISTORY-2:0], i_vcount};
+      end
+    end
+
+    assign vquery_ready = !query_r;
+    assign vanswer_valid = query_r && (settle_r == '0);
+    assign vanswer_sb = sb_r;
+    assign vanswer_count = count_r;
+    assign o_vquery_valid = 1'b0;
+
+`ifndef SYNTHESIS
+    a_no_allocator_answer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_vquery_ready && !i_vanswer_valid)
+    else $error("cfl_gc: allocator answers a count query while the local answer stands in");
+
+    a_no_answer_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        {i_vanswer_sb, i_vanswer_count}
+    ))
+    else $error("cfl_gc: unknown count answer fields");
+`endif
+  end else begin : g_allocator_answer
+    assign o_vquery_valid = vquery_valid;
+    assign vquery_ready = i_vquery_ready;
+    assign vanswer_valid = i_vanswer_valid;
+    assign vanswer_sb = i_vanswer_sb;
+    assign vanswer_count = i_vanswer_count;
+  end
 
 endmodule

@@ -20,14 +20,18 @@ module cfl_gc_engine
     output logic                o_victim_ready,
     input  logic [    SB_W-1:0] i_victim_sb,
     input  logic [         1:0] i_victim_kind,
-    input  logic [VCOUNT_W-1:0] i_victim_vcount,
     input  logic [OFFSET_W-1:0] i_victim_end,
     output logic                o_victim_done,
     output logic                o_engine_busy,
     output logic                o_gc_pad,
-    input  logic                i_vcount_valid,
-    input  logic [    SB_W-1:0] i_vcount_sb,
-    input  logic [VCOUNT_W-1:0] i_vcount,
+
+    // Count of the victim once its last CAS is answered
+    output logic                o_vquery_valid,
+    input  logic                i_vquery_ready,
+    output logic [    SB_W-1:0] o_vquery_sb,
+    input  logic                i_vanswer_valid,
+    input  logic [    SB_W-1:0] i_vanswer_sb,
+    input  logic [VCOUNT_W-1:0] i_vanswer_count,
 
     // Allocator
     output logic                   o_reloc_valid,
@@ -103,9 +107,6 @@ module cfl_gc_engine
   localparam int PPN_W = OFFSET_W - 2;
   localparam int PLANE_BITS = $clog2(PLANES);
   localparam int DIE_BITS = $clog2(DIES);
-  localparam int HISTORY = 8;
-  localparam int SETTLE = 32;
-  localparam int SETTLE_W = $clog2(SETTLE + 1);
   localparam int RANGE_DEPTH = 2;
   localparam logic [1:0] KIND_WEAR = 2'd1;
   localparam logic [1:0] KIND_RETIRE = 2'd2;
@@ -113,8 +114,8 @@ module cfl_gc_engine
   typedef enum logic [2:0] {
     V_IDLE,
     V_RUN,
-    V_SETTLE,
-    V_WAIT,
+    V_QUERY,
+    V_ANSWER,
     V_CLEAR,
     V_FLIP,
     V_DRAIN,
@@ -127,17 +128,13 @@ module cfl_gc_engine
   logic accept;
   logic [SB_W-1:0] sb_r;
   logic [1:0] kind_r;
-  logic [VCOUNT_W-1:0] count_r;
-  logic [VCOUNT_W-1:0] start_count;
-  logic [SETTLE_W-1:0] settle_r;
   logic quiet;
-  logic tracking;
+  logic answer;
+  logic answer_empty;
+  logic retire_r;
   logic done_r;
   logic clear_r;
   logic sweep_done;
-  logic [HISTORY-1:0] history_valid_r;
-  logic [HISTORY-1:0][SB_W-1:0] history_sb_r;
-  logic [HISTORY-1:0][VCOUNT_W-1:0] history_count_r;
 
   // Summary groups
   logic [GROUP_CNT_W-1:0] group_next_r;
@@ -273,54 +270,17 @@ module cfl_gc_engine
   assign sweep_done = &bank_sweep_done;
   assign o_sweep_done = sweep_done;
 
-  // Take a victim. The selection's count may trail the reports by a few
-  // cycles, so the newest recent report for the superblock wins.
+  // Take a victim
   assign o_victim_ready = (state_r == V_IDLE) && sweep_done;
   assign accept = i_victim_valid && o_victim_ready;
 
-  always_comb begin
-    start_count = i_victim_vcount;
-    for (int index = HISTORY - 1; index >= 0; index--) begin
-      if (history_valid_r[index] && (history_sb_r[index] == i_victim_sb)) begin
-        start_count = history_count_r[index];
-      end
-    end
-    if (i_vcount_valid && (i_vcount_sb == i_victim_sb)) begin
-      start_count = i_vcount;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      history_valid_r <= '0;
-    end else if (i_vcount_valid) begin
-      history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_vcount_valid) begin
-      history_sb_r    <= {history_sb_r[HISTORY-2:0], i_vcount_sb};
-      history_count_r <= {history_count_r[HISTORY-2:0], i_vcount};
-    end
-  end
-
-  // Follow the count until it is judged
-  assign tracking = (state_r == V_RUN) || (state_r == V_SETTLE) || (state_r == V_WAIT);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sb_r    <= '0;
-      kind_r  <= '0;
-      count_r <= '0;
+      sb_r   <= '0;
+      kind_r <= '0;
     end else if (accept) begin
-      sb_r    <= i_victim_sb;
-      kind_r  <= i_victim_kind;
-      count_r <= start_count;
-    end else if (clear_r) begin
-      count_r <= '0;
-    end else if (tracking && i_vcount_valid && (i_vcount_sb == sb_r)) begin
-      count_r <= i_vcount;
+      sb_r   <= i_victim_sb;
+      kind_r <= i_victim_kind;
     end
   end
 
@@ -648,7 +608,11 @@ module cfl_gc_engine
   assign quiet = (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS)) &&
       range_empty && !gen_valid_r && !srd_valid_r && check_idle && read_idle && pend_idle;
 
-  // Wait for the count, flip the read epoch, let the old epoch drain, release
+  // Ask for the count once every CAS is answered, judge it, flip the read
+  // epoch, let the old epoch drain and release
+  assign answer = (state_r == V_ANSWER) && i_vanswer_valid && (i_vanswer_sb == sb_r);
+  assign answer_empty = i_vanswer_count == '0;
+
   always_comb begin
     state_nxt = state_r;
     case (state_r)
@@ -659,25 +623,21 @@ module cfl_gc_engine
       end
       V_RUN: begin
         if (quiet) begin
-          state_nxt = V_SETTLE;
+          state_nxt = V_QUERY;
         end
       end
-      V_SETTLE: begin
-        if (settle_r == '0) begin
-          if (count_r == '0) begin
-            state_nxt = V_FLIP;
-          end else if (i_map_loss || walk_lost_r) begin
+      V_QUERY: begin
+        if (i_vquery_ready) begin
+          state_nxt = V_ANSWER;
+        end
+      end
+      V_ANSWER: begin
+        if (answer) begin
+          if (!answer_empty && i_map_loss && !walk_lost_r) begin
             state_nxt = V_CLEAR;
           end else begin
-            state_nxt = V_WAIT;
+            state_nxt = V_FLIP;
           end
-        end
-      end
-      V_WAIT: begin
-        if (count_r == '0) begin
-          state_nxt = V_FLIP;
-        end else if (i_map_loss || walk_lost_r) begin
-          state_nxt = V_CLEAR;
         end
       end
       V_CLEAR: begin
@@ -701,22 +661,22 @@ module cfl_gc_engine
     endcase
   end
 
-  // The settle time lets the last count reports arrive before the count is
-  // judged. A walked unit that could not be read may have been live, and
-  // its LBA is unknown, so its count is cleared like a map-loss leftover.
+  // A count left without map loss means a walked unit that could not be
+  // read may still be live. Its LBA is unknown, so the victim is retired
+  // rather than erased, and later reads of the unit fail as media errors.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= V_IDLE;
-      settle_r <= '0;
+      retire_r <= 1'b0;
       done_r <= 1'b0;
       walk_lost_r <= 1'b0;
       clear_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (state_r == V_RUN) begin
-        settle_r <= SETTLE_W'(SETTLE);
-      end else if ((state_r == V_SETTLE) && (settle_r != '0)) begin
-        settle_r <= settle_r - 1'b1;
+      if (accept) begin
+        retire_r <= (i_victim_kind == KIND_RETIRE);
+      end else if (answer && !answer_empty && (walk_lost_r || !i_map_loss)) begin
+        retire_r <= 1'b1;
       end
       done_r <= (state_r == V_RELEASE) && i_release_ready;
       if (accept) begin
@@ -724,9 +684,12 @@ module cfl_gc_engine
       end else if (walk_lost) begin
         walk_lost_r <= 1'b1;
       end
-      clear_r <= (state_r != V_CLEAR) && (state_nxt == V_CLEAR);
+      clear_r <= (state_r == V_ANSWER) && (state_nxt == V_CLEAR);
     end
   end
+
+  assign o_vquery_valid = (state_r == V_QUERY);
+  assign o_vquery_sb = sb_r;
 
   assign o_engine_busy = (state_r != V_IDLE);
 
@@ -746,7 +709,7 @@ module cfl_gc_engine
   assign o_eflip_valid = (state_r == V_FLIP);
   assign o_release_valid = (state_r == V_RELEASE);
   assign o_release.sb = sb_r;
-  assign o_release.retire = (kind_r == KIND_RETIRE);
+  assign o_release.retire = retire_r;
   assign o_clear_count_valid = clear_r;
   assign o_clear_count_sb = sb_r;
   assign o_evt_map_loss_cleared = clear_r;
@@ -797,23 +760,37 @@ module cfl_gc_engine
     o_eflip_valid && !i_eflip_ready |=> o_eflip_valid)
   else $error("cfl_gc_engine: epoch flip dropped before it was taken");
 
-  // A closed victim only loses units
-  a_count_falls :
+  a_vquery_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tracking && i_vcount_valid && (i_vcount_sb == sb_r) |-> (i_vcount <= count_r))
-  else $error("cfl_gc_engine: victim %0d count rose from %0d to %0d", sb_r, count_r, i_vcount);
+    o_vquery_valid && !i_vquery_ready |=> o_vquery_valid && $stable(
+      o_vquery_sb
+  ))
+  else $error("cfl_gc_engine: count query dropped before it was taken");
+
+  a_vanswer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vanswer_valid |-> (state_r == V_ANSWER) && (i_vanswer_sb == sb_r))
+  else $error("cfl_gc_engine: count answer for superblock %0d with no query", i_vanswer_sb);
 
   // Once every unit is answered and every forced page has moved, only map
-  // loss or an unreadable walked unit leaves a count
-  a_count_drained :
+  // loss or an unreadable walked unit can leave a count
+  a_count_explained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == V_SETTLE) && (settle_r == '0) && (count_r != '0) |-> i_map_loss || walk_lost_r)
-  else $error("cfl_gc_engine: victim %0d keeps %0d units with every unit answered", sb_r, count_r);
+    answer && !answer_empty |-> i_map_loss || walk_lost_r)
+  else
+    $error(
+        "cfl_gc_engine: victim %0d keeps %0d units with every unit answered", sb_r, i_vanswer_count
+    );
 
-  a_release_empty :
+  // A victim with a count and no map loss is never erased
+  a_erase_only_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid |-> (count_r == '0) && quiet)
-  else $error("cfl_gc_engine: victim %0d released with count %0d", sb_r, count_r);
+    answer && !answer_empty && !(i_map_loss && !walk_lost_r) |=> retire_r)
+  else $error("cfl_gc_engine: victim %0d would be erased with units left", sb_r);
+
+  a_release_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |-> quiet)
+  else $error("cfl_gc_engine: victim %0d released with work left", sb_r);
 
   a_summary_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -236,6 +236,11 @@ module cfl_top
   sb_release_t                   release_sb;
   logic                          clear_count_valid;
   logic        [       SB_W-1:0] clear_count_sb;
+  // The allocator takes the count query once it answers it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          vquery_valid;
+  logic        [       SB_W-1:0] vquery_sb;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          gc_active;
   logic                          sweep_done_gc;
   logic                          evt_prog_gc;
@@ -564,14 +569,15 @@ module cfl_top
 
   // Garbage collector
   cfl_gc #(
-      .DIES          (DIES),
-      .PLANES        (PLANES),
-      .PAGES         (PAGES),
-      .SUPERBLOCKS   (SUPERBLOCKS),
-      .USER_LBAS     (USER_LBAS),
-      .SEG_ENTRIES   (SEG_ENTRIES),
-      .SEGMENTS      (SEGMENTS),
-      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
+      .DIES              (DIES),
+      .PLANES            (PLANES),
+      .PAGES             (PAGES),
+      .SUPERBLOCKS       (SUPERBLOCKS),
+      .USER_LBAS         (USER_LBAS),
+      .SEG_ENTRIES       (SEG_ENTRIES),
+      .SEGMENTS          (SEGMENTS),
+      .MAP_PAGE_UNITS    (MAP_PAGE_UNITS),
+      .LOCAL_COUNT_ANSWER(1'b1)
   ) u_gc (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -600,6 +606,12 @@ module cfl_top
       .o_release             (release_sb),
       .o_clear_count_valid   (clear_count_valid),
       .o_clear_count_sb      (clear_count_sb),
+      .o_vquery_valid        (vquery_valid),
+      .i_vquery_ready        (1'b0),
+      .o_vquery_sb           (vquery_sb),
+      .i_vanswer_valid       (1'b0),
+      .i_vanswer_sb          ('0),
+      .i_vanswer_count       ('0),
       .o_grd_valid           (grd_valid),
       .i_grd_ready           (grd_ready),
       .o_grd                 (grd),
