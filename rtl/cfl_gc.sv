@@ -113,23 +113,30 @@ module cfl_gc
     output logic o_evt_map_loss_cleared
 );
 
-  logic                select_sweep_done;
-  logic                engine_sweep_done;
-  logic                victim_valid;
-  logic                victim_ready;
-  logic [    SB_W-1:0] victim_sb;
-  logic [         1:0] victim_kind;
-  logic [VCOUNT_W-1:0] victim_vcount;
-  logic [        17:0] victim_end;
-  logic                victim_done;
-  logic                engine_busy;
-  logic                vquery_valid;
-  logic                vquery_ready;
-  logic                vanswer_valid;
-  logic [    SB_W-1:0] vanswer_sb;
-  logic [VCOUNT_W-1:0] vanswer_count;
+  logic                                  select_sweep_done;
+  logic                                  engine_sweep_done;
+  logic                                  victim_valid;
+  logic                                  victim_ready;
+  logic [        SB_W-1:0]               victim_sb;
+  logic [             1:0]               victim_kind;
+  logic [    VCOUNT_W-1:0]               victim_vcount;
+  logic [            17:0]               victim_end;
+  logic                                  victim_done;
+  logic                                  engine_busy;
+  logic [RETIRE_FAILS-1:0]               retire_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
+  logic                                  vquery_valid;
+  logic                                  vquery_ready;
+  logic                                  vanswer_valid;
+  logic [        SB_W-1:0]               vanswer_sb;
+  logic [    VCOUNT_W-1:0]               vanswer_count;
 
   assign o_sweep_done = select_sweep_done && engine_sweep_done;
+
+  // The selection does not carry the failed die groups of a retire report
+  // yet, so every retire walk reads each issued die group
+  assign retire_fail_valid = '0;
+  assign retire_fail_group = '0;
 
   cfl_gc_select #(
       .DIES          (DIES),
@@ -187,6 +194,8 @@ module cfl_gc
       .i_victim_sb           (victim_sb),
       .i_victim_kind         (victim_kind),
       .i_victim_end          (victim_end),
+      .i_retire_fail_valid   (retire_fail_valid),
+      .i_retire_fail_group   (retire_fail_group),
       .o_victim_done         (victim_done),
       .o_engine_busy         (engine_busy),
       .o_gc_pad              (o_gc_pad),

@@ -16,14 +16,16 @@ module cfl_gc_engine
     output logic o_sweep_done,
 
     // Victim from selection
-    input  logic                i_victim_valid,
-    output logic                o_victim_ready,
-    input  logic [    SB_W-1:0] i_victim_sb,
-    input  logic [         1:0] i_victim_kind,
-    input  logic [OFFSET_W-1:0] i_victim_end,
-    output logic                o_victim_done,
-    output logic                o_engine_busy,
-    output logic                o_gc_pad,
+    input  logic                                  i_victim_valid,
+    output logic                                  o_victim_ready,
+    input  logic [        SB_W-1:0]               i_victim_sb,
+    input  logic [             1:0]               i_victim_kind,
+    input  logic [    OFFSET_W-1:0]               i_victim_end,
+    input  logic [RETIRE_FAILS-1:0]               i_retire_fail_valid,
+    input  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_retire_fail_group,
+    output logic                                  o_victim_done,
+    output logic                                  o_engine_busy,
+    output logic                                  o_gc_pad,
 
     // Count of the victim once its last CAS is answered
     output logic                o_vquery_valid,
@@ -107,6 +109,7 @@ module cfl_gc_engine
   localparam int PPN_W = OFFSET_W - 2;
   localparam int PLANE_BITS = $clog2(PLANES);
   localparam int DIE_BITS = $clog2(DIES);
+  localparam int DIE_GROUP_UNITS = PLANES * UNITS_PER_PAGE;
   localparam int RANGE_DEPTH = 2;
   localparam logic [1:0] KIND_WEAR = 2'd1;
   localparam logic [1:0] KIND_RETIRE = 2'd2;
@@ -180,6 +183,10 @@ module cfl_gc_engine
   logic gen_valid_r;
   logic [PPN_W-1:0] gen_pp_r;
   logic [PPN_W-1:0] gen_end_r;
+  logic gen_skip;
+  logic gen_step;
+  logic [RETIRE_FAILS-1:0] fail_valid_r;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] fail_group_r;
   logic walk_ready;
 
   // Between the parts
@@ -442,12 +449,39 @@ module cfl_gc_engine
 
   assign range_pop  = !gen_valid_r && !range_empty;
 
+  // Keep the die groups whose program failed in a retire victim. The walk
+  // steps over their plane pages without reading them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_valid_r <= '0;
+    end else if (accept) begin
+      fail_valid_r <= (i_victim_kind == KIND_RETIRE) ? i_retire_fail_valid : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      fail_group_r <= i_retire_fail_group;
+    end
+  end
+
+  always_comb begin
+    gen_skip = 1'b0;
+    for (int index = 0; index < RETIRE_FAILS; index++) begin
+      if (fail_valid_r[index] && (DGROUP_W'(gen_pp_r >> PLANE_BITS) == fail_group_r[index])) begin
+        gen_skip = gen_valid_r;
+      end
+    end
+  end
+
+  assign gen_step = gen_valid_r && (walk_ready || gen_skip);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_valid_r <= 1'b0;
     end else if (range_pop) begin
       gen_valid_r <= 1'b1;
-    end else if (gen_valid_r && walk_ready && ((gen_pp_r + 1'b1) == gen_end_r)) begin
+    end else if (gen_step && ((gen_pp_r + 1'b1) == gen_end_r)) begin
       gen_valid_r <= 1'b0;
     end
   end
@@ -456,7 +490,7 @@ module cfl_gc_engine
     if (range_pop) begin
       gen_pp_r  <= range_head[2*PPN_W-1-:PPN_W];
       gen_end_r <= range_head[PPN_W-1:0];
-    end else if (gen_valid_r && walk_ready) begin
+    end else if (gen_step) begin
       gen_pp_r <= gen_pp_r + 1'b1;
     end
   end
@@ -524,7 +558,7 @@ module cfl_gc_engine
       .i_page_ppa       (page_ppa),
       .i_page_mask      (bank_page_mask[scan_bank_r]),
       .i_page_lba       (bank_page_lba[scan_bank_r]),
-      .i_walk_valid     (gen_valid_r),
+      .i_walk_valid     (gen_valid_r && !gen_skip),
       .o_walk_ready     (walk_ready),
       .i_walk_ppa       (offset_ppa(sb_r, {gen_pp_r, 2'b00})),
       .i_reread_valid   (reread_valid),
@@ -733,11 +767,32 @@ module cfl_gc_engine
       (i_victim_end[1:0] == 2'b00) && (32'(i_victim_end) <= UNITS_PER_SB))
   else $error("cfl_gc_engine: retire walk end %0d", i_victim_end);
 
+  // Find which listed die groups lie before a walk end
+  function automatic logic [RETIRE_FAILS-1:0] fails_before_end(
+      input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] group, input logic [OFFSET_W-1:0] walk_end);
+    for (int index = 0; index < RETIRE_FAILS; index++) begin
+      fails_before_end[index] = 32'(group[index]) * DIE_GROUP_UNITS < 32'(walk_end);
+    end
+  endfunction
+
+  // A failed die group was issued, so it lies before the end of the walk
+  a_retire_fail_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_valid && (i_victim_kind == KIND_RETIRE) |->
+      (i_retire_fail_valid & ~fails_before_end(
+      i_retire_fail_group, i_victim_end
+  )) == '0)
+  else $error("cfl_gc_engine: failed die group past the retire walk end %0d", i_victim_end);
+
+  a_walk_skips_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_ready |-> !gen_skip)
+  else $error("cfl_gc_engine: walk read of failed die group at plane page %0d", gen_pp_r);
+
   a_victim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_victim_valid && !o_victim_ready |=> i_victim_valid &&
       $stable(
-      {i_victim_sb, i_victim_kind, i_victim_end}
+      {i_victim_sb, i_victim_kind, i_victim_end, i_retire_fail_valid, i_retire_fail_group}
   ))
   else $error("cfl_gc_engine: victim changed before it was taken");
 
