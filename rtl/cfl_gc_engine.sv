@@ -220,7 +220,13 @@ module cfl_gc_engine
   logic alloc_ready;
   logic [LBA_W-1:0] alloc_lba;
   ppa_t alloc_ppa;
+  logic alloc_summary;
+  logic alloc_bank;
+  logic [K_W-1:0] alloc_k;
   logic [GC_PEND_W-1:0] alloc_tag;
+  logic order_valid;
+  logic pend_sweep_done;
+  logic [1:0] group_idle;
   logic relq_valid;
   logic relq_ready;
   logic [GC_PEND_W-1:0] relq_tag;
@@ -274,7 +280,7 @@ module cfl_gc_engine
     return next_start[PPN_W-1:0];
   endfunction
 
-  assign sweep_done = &bank_sweep_done;
+  assign sweep_done = (&bank_sweep_done) && pend_sweep_done;
   assign o_sweep_done = sweep_done;
 
   // Take a victim
@@ -294,7 +300,8 @@ module cfl_gc_engine
   // Read summaries in group order into alternate banks
   assign load_bank = group_next_r[0];
   assign load = (state_r == V_RUN) && (kind_r != KIND_RETIRE) &&
-      (32'(group_next_r) < GROUPS) && bank_idle[load_bank] && !srd_valid_r;
+      (32'(group_next_r) < GROUPS) && bank_idle[load_bank] && group_idle[load_bank] &&
+      !srd_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -556,6 +563,8 @@ module cfl_gc_engine
       .i_page_valid     (page_valid),
       .o_page_ready     (page_ready),
       .i_page_ppa       (page_ppa),
+      .i_page_bank      (scan_bank_r),
+      .i_page_index     (bank_page_index[scan_bank_r]),
       .i_page_mask      (bank_page_mask[scan_bank_r]),
       .i_page_lba       (bank_page_lba[scan_bank_r]),
       .i_walk_valid     (gen_valid_r && !gen_skip),
@@ -570,6 +579,9 @@ module cfl_gc_engine
       .i_alloc_ready    (alloc_ready),
       .o_alloc_lba      (alloc_lba),
       .o_alloc_ppa      (alloc_ppa),
+      .o_alloc_summary  (alloc_summary),
+      .o_alloc_bank     (alloc_bank),
+      .o_alloc_k        (alloc_k),
       .i_alloc_tag      (alloc_tag),
       .o_relq_valid     (relq_valid),
       .i_relq_ready     (relq_ready),
@@ -599,16 +611,32 @@ module cfl_gc_engine
       .i_grd_done       (i_grd_done)
   );
 
+  // Record the check order of each group's data entries for its commit
+  assign order_valid = entry_valid && entry_ready && !entry_map;
+
   cfl_gc_pend u_pend (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .o_sweep_done     (pend_sweep_done),
       .o_idle           (pend_idle),
       .o_reloc_idle     (pend_reloc_idle),
       .i_cold           (kind_r == KIND_WEAR),
+      .i_victim_start   (accept),
+      .i_group_start    (bank_start),
+      .i_order_valid    (order_valid),
+      .i_order_bank     (trav_bank_r),
+      .i_order_k        (entry_k),
+      .i_live_valid     (live_valid),
+      .i_live_bank      (live_bank),
+      .i_group_scanned  (bank_scan_done),
+      .o_group_idle     (group_idle),
       .i_alloc_valid    (alloc_valid),
       .o_alloc_ready    (alloc_ready),
       .i_alloc_lba      (alloc_lba),
       .i_alloc_ppa      (alloc_ppa),
+      .i_alloc_summary  (alloc_summary),
+      .i_alloc_bank     (alloc_bank),
+      .i_alloc_k        (alloc_k),
       .o_alloc_tag      (alloc_tag),
       .i_relq_valid     (relq_valid),
       .o_relq_ready     (relq_ready),
@@ -729,14 +757,16 @@ module cfl_gc_engine
 
   // Ask for the open GC die groups to be padded once the victim can move on
   // only when its relocations are programmed, because nothing else may fill
-  // those groups. A pad any earlier would cost write amplification.
+  // those groups. That includes a summary load that waits for the commit of
+  // the bank's previous group. A pad any earlier would cost write
+  // amplification.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_gc_pad <= 1'b0;
     end else begin
       o_gc_pad <= (state_r == V_RUN) && pend_reloc_idle && (read_slot_wait || (read_drained &&
-          (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS)) &&
-          range_empty && !gen_valid_r && !srd_valid_r && check_idle));
+          (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS) ||
+          !group_idle[load_bank]) && range_empty && !gen_valid_r && !srd_valid_r && check_idle));
     end
   end
   assign o_victim_done = done_r;

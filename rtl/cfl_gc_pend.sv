@@ -1,18 +1,37 @@
 // Collector pending relocations
 module cfl_gc_pend
   import cfl_pkg::*;
-(
+#(
+    localparam int K_W    = $clog2(SUMMARY_WORDS),
+    localparam int BANKS  = 2,
+    localparam int BANK_W = $clog2(BANKS)
+) (
     input  logic i_clk,
     input  logic i_rst_n,
+    output logic o_sweep_done,
     output logic o_idle,
     output logic o_reloc_idle,
     input  logic i_cold,
+
+    // Summary groups
+    input  logic              i_victim_start,
+    input  logic [ BANKS-1:0] i_group_start,
+    input  logic              i_order_valid,
+    input  logic [BANK_W-1:0] i_order_bank,
+    input  logic [   K_W-1:0] i_order_k,
+    input  logic              i_live_valid,
+    input  logic [BANK_W-1:0] i_live_bank,
+    input  logic [ BANKS-1:0] i_group_scanned,
+    output logic [ BANKS-1:0] o_group_idle,
 
     // Tags for live units
     input  logic                 i_alloc_valid,
     output logic                 o_alloc_ready,
     input  logic [    LBA_W-1:0] i_alloc_lba,
     input  ppa_t                 i_alloc_ppa,
+    input  logic                 i_alloc_summary,
+    input  logic [   BANK_W-1:0] i_alloc_bank,
+    input  logic [      K_W-1:0] i_alloc_k,
     output logic [GC_PEND_W-1:0] o_alloc_tag,
 
     // Units read into their slots, good or failed
@@ -61,6 +80,27 @@ module cfl_gc_pend
   localparam int RELOC_W = $bits(reloc_req_t);
   localparam int CAS_W = $bits(cas_req_t);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int ORIGIN_W = 1 + BANK_W + K_W;
+  localparam int GROUP_CNT_W = K_W + 1;
+  localparam int CAS_CNT_W = $clog2(TAG_COUNT + BANKS * SUMMARY_WORDS + 1);
+
+  // A relocation or loss that waits for its group's commit
+  typedef struct packed {
+    logic             valid;
+    logic             lost;
+    logic [LBA_W-1:0] lba;
+    ppa_t             old_ppa;
+    ppa_t             new_ppa;
+  } commit_entry_t;
+
+  localparam int ENTRY_W = $bits(commit_entry_t);
+
+  // Where a tag's unit came from
+  typedef struct packed {
+    logic              summary;
+    logic [BANK_W-1:0] bank;
+    logic [K_W-1:0]    k;
+  } origin_t;
 
   // Table reads by source, and where their result goes
   typedef enum logic [1:0] {
@@ -83,7 +123,8 @@ module cfl_gc_pend
   logic tag_free;
   logic [TAG_COUNT-1:0][GC_SLOT_W-1:0] slot_of_tag_r;
   logic [TAG_COUNT-1:0] held_r;
-  logic [TAG_COUNT-1:0] lost_r;
+  origin_t origin_wdata;
+  origin_t origin_rdata;
 
   // Source queues
   logic relq_push;
@@ -116,6 +157,9 @@ module cfl_gc_pend
   logic [LBA_W-1:0] lba_rdata;
   ppa_t old_rdata;
   ppa_t new_rdata;
+  logic rd_finish;
+  logic rd_to_group;
+  logic rd_to_cas;
 
   // Output queues
   logic [OUT_COUNT_W-1:0] reloc_count;
@@ -142,11 +186,51 @@ module cfl_gc_pend
   logic [GC_SLOT_W-1:0] slot_free_r;
   logic evt_relocation_r;
   logic evt_cas_fail_r;
+  logic [CAS_CNT_W-1:0] cas_out_r;
+
+  // Sweep of the commit tables
+  logic sweep_r;
+  logic [K_W-1:0] sweep_index_r;
+
+  // Groups and their commits
+  logic [BANKS-1:0] active_r;
+  logic [BANKS-1:0] scanned_r;
+  logic [BANKS-1:0][GROUP_CNT_W-1:0] expected_r;
+  logic [BANKS-1:0][GROUP_CNT_W-1:0] finished_r;
+  logic [BANKS-1:0][GROUP_CNT_W-1:0] order_count_r;
+  logic [BANKS-1:0] group_ready;
+  logic commit_turn_r;
+  logic commit_active_r;
+  logic [BANK_W-1:0] commit_bank_r;
+  logic [GROUP_CNT_W-1:0] commit_pos_r;
+  logic commit_start;
+  logic commit_issue;
+  logic commit_end;
+  logic c1_valid_r;
+  logic c2_valid_r;
+  logic [K_W-1:0] c2_k_r;
+  logic [K_W-1:0] commit_k;
+  commit_entry_t commit_entry;
+  logic commit_push;
+  logic [OUT_COUNT_W-1:0] commit_count;
+  logic commit_empty;
+  logic [CAS_W-1:0] commit_head;
+  cas_req_t commit_push_data;
+  logic [BANKS-1:0][K_W-1:0] order_rdata;
+  logic [BANKS-1:0] table_we;
+  logic [BANKS-1:0][K_W-1:0] table_waddr;
+  commit_entry_t [BANKS-1:0] table_wdata;
+  commit_entry_t [BANKS-1:0] table_rdata;
+  commit_entry_t group_wdata;
+  logic cas_take;
+  logic take_immediate;
+  logic gcas_wait_r;
+  logic gcas_commit_r;
 
   // Hand out tags and record each unit's LBA and old PPA
   assign tag_alloc = i_alloc_valid && tag_any;
   assign o_alloc_ready = tag_any;
-  assign tag_free = i_gcas_rsp_valid;
+  assign tag_free = rd_finish;
 
   cfl_gc_freelist #(
       .COUNT(TAG_COUNT)
@@ -158,7 +242,22 @@ module cfl_gc_pend
       .o_any    (tag_any),
       .o_all    (tag_all),
       .i_free   (tag_free),
-      .i_free_id(i_gcas_rsp.id)
+      .i_free_id(rd_tag_r)
+  );
+
+  assign origin_wdata = '{summary: i_alloc_summary, bank: i_alloc_bank, k: i_alloc_k};
+
+  cfl_ram_1r1w #(
+      .DEPTH(TAG_COUNT),
+      .WIDTH(ORIGIN_W)
+  ) u_origin (
+      .i_clk  (i_clk),
+      .i_re   (select_valid),
+      .i_raddr(select_tag),
+      .o_rdata(origin_rdata),
+      .i_we   (tag_alloc),
+      .i_waddr(o_alloc_tag),
+      .i_wdata(origin_wdata)
   );
 
   cfl_ram_1r1w #(
@@ -319,6 +418,12 @@ module cfl_gc_pend
     end
   end
 
+  // A unit of a summary group waits for its group's commit, and a walked
+  // unit is committed at once. Either way its tag is free again.
+  assign rd_finish   = rd_valid_r && ((rd_op_r == OP_CAS) || (rd_op_r == OP_LOST));
+  assign rd_to_group = rd_finish && origin_rdata.summary;
+  assign rd_to_cas   = rd_finish && !origin_rdata.summary;
+
   // Build the requests from the table
   always_comb begin
     reloc_push_data = '0;
@@ -331,7 +436,7 @@ module cfl_gc_pend
     cas_push_data.lba = lba_rdata;
     cas_push_data.expect_entry.kind = L2P_MAPPED;
     cas_push_data.expect_entry.value = old_rdata;
-    cas_push_data.id = rd_tag_r;
+    cas_push_data.id = WBI_W'(rd_op_r == OP_LOST);
     if (rd_op_r == OP_LOST) begin
       cas_push_data.new_entry.kind = L2P_LOST;
     end else begin
@@ -360,9 +465,9 @@ module cfl_gc_pend
   ) u_cas_out (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_push     (rd_valid_r && ((rd_op_r == OP_CAS) || (rd_op_r == OP_LOST))),
+      .i_push     (rd_to_cas),
       .i_push_data(cas_push_data),
-      .i_pop      (o_gcas_valid && i_gcas_ready),
+      .i_pop      (cas_take && take_immediate),
       .o_head     (cas_head),
       .o_empty    (cas_empty),
       .o_count    (cas_count)
@@ -384,8 +489,24 @@ module cfl_gc_pend
 
   assign o_reloc_valid = !reloc_empty;
   assign o_reloc = reloc_req_t'(reloc_head);
-  assign o_gcas_valid = !cas_empty;
-  assign o_gcas = cas_req_t'(cas_head);
+  // Send walked units' CASes ahead of group commits, and hold the one shown
+  // until it is taken
+  assign take_immediate = gcas_wait_r ? !gcas_commit_r : !cas_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gcas_wait_r <= 1'b0;
+    end else begin
+      gcas_wait_r <= o_gcas_valid && !i_gcas_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gcas_commit_r <= !take_immediate;
+  end
+  assign o_gcas_valid = !cas_empty || !commit_empty;
+  assign o_gcas = take_immediate ? cas_req_t'(cas_head) : cas_req_t'(commit_head);
+  assign cas_take = o_gcas_valid && i_gcas_ready;
   assign o_reread_valid = !reread_empty;
   assign o_reread_tag = reread_head[REREAD_W-1-:GC_PEND_W];
   assign o_reread_lba = reread_head[PPA_W+:LBA_W];
@@ -398,7 +519,6 @@ module cfl_gc_pend
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
-      lost_r <= '0;
       slot_free_valid_r <= 1'b0;
     end else begin
       slot_free_valid_r <= release_slot;
@@ -407,12 +527,6 @@ module cfl_gc_pend
       end
       if (release_slot) begin
         held_r[i_reloc_evt.tag] <= 1'b0;
-      end
-      if (lost_push) begin
-        lost_r[i_lost_tag] <= 1'b1;
-      end
-      if (i_gcas_rsp_valid) begin
-        lost_r[i_gcas_rsp.id] <= 1'b0;
       end
     end
   end
@@ -427,22 +541,223 @@ module cfl_gc_pend
   assign o_slot_free_valid = slot_free_valid_r;
   assign o_slot_free = slot_free_r;
 
-  // Count relocation CAS results and free the tag
+  // Count relocation CAS results and the CASes in flight. The ID of a CAS
+  // only tells a loss from a relocation.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_relocation_r <= 1'b0;
       evt_cas_fail_r   <= 1'b0;
+      cas_out_r        <= '0;
     end else begin
-      evt_relocation_r <= i_gcas_rsp_valid && !lost_r[i_gcas_rsp.id] && i_gcas_rsp.ok;
-      evt_cas_fail_r   <= i_gcas_rsp_valid && !lost_r[i_gcas_rsp.id] && !i_gcas_rsp.ok;
+      evt_relocation_r <= i_gcas_rsp_valid && !i_gcas_rsp.id[0] && i_gcas_rsp.ok;
+      evt_cas_fail_r <= i_gcas_rsp_valid && !i_gcas_rsp.id[0] && !i_gcas_rsp.ok;
+      cas_out_r <= cas_out_r + CAS_CNT_W'(cas_take) - CAS_CNT_W'(i_gcas_rsp_valid);
     end
+  end
+
+  // Clear the commit tables after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r <= 1'b1;
+      sweep_index_r <= '0;
+    end else if (sweep_r) begin
+      sweep_index_r <= sweep_index_r + 1'b1;
+      if (sweep_index_r == K_W'(SUMMARY_WORDS - 1)) begin
+        sweep_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_sweep_done = !sweep_r;
+
+  // Follow each group from its start to its commit. A group is ready once
+  // its scan has ended and every live unit it found is programmed or lost.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      group_ready[bank] = active_r[bank] && scanned_r[bank] &&
+          (finished_r[bank] == expected_r[bank]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r      <= '0;
+      scanned_r     <= '0;
+      expected_r    <= '0;
+      finished_r    <= '0;
+      order_count_r <= '0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (i_group_start[bank]) begin
+          active_r[bank]      <= 1'b1;
+          scanned_r[bank]     <= 1'b0;
+          expected_r[bank]    <= '0;
+          finished_r[bank]    <= '0;
+          order_count_r[bank] <= '0;
+        end else begin
+          if (commit_end && (commit_bank_r == BANK_W'(bank))) begin
+            active_r[bank] <= 1'b0;
+          end
+          if (i_group_scanned[bank]) begin
+            scanned_r[bank] <= 1'b1;
+          end
+          if (i_live_valid && (i_live_bank == BANK_W'(bank))) begin
+            expected_r[bank] <= expected_r[bank] + 1'b1;
+          end
+          if (rd_to_group && (origin_rdata.bank == BANK_W'(bank))) begin
+            finished_r[bank] <= finished_r[bank] + 1'b1;
+          end
+          if (i_order_valid && (i_order_bank == BANK_W'(bank))) begin
+            order_count_r[bank] <= order_count_r[bank] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_group_idle = ~active_r;
+
+  // Commit groups in group order, each in the reverse of its check order, so
+  // that the segments checked last, and likely still cached, go first
+  assign commit_start = !commit_active_r && group_ready[commit_turn_r];
+  assign commit_issue = commit_active_r && (commit_pos_r != '0) &&
+      ((32'(commit_count) + 32'(c1_valid_r) + 32'(c2_valid_r)) < OUT_DEPTH);
+  assign commit_end = commit_active_r && (commit_pos_r == '0) && !c1_valid_r && !c2_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_turn_r   <= 1'b0;
+      commit_active_r <= 1'b0;
+      commit_bank_r   <= '0;
+      commit_pos_r    <= '0;
+      c1_valid_r      <= 1'b0;
+      c2_valid_r      <= 1'b0;
+    end else begin
+      if (i_victim_start) begin
+        commit_turn_r <= 1'b0;
+      end else if (commit_end) begin
+        commit_turn_r <= !commit_turn_r;
+      end
+      if (commit_start) begin
+        commit_active_r <= 1'b1;
+        commit_bank_r   <= commit_turn_r;
+        commit_pos_r    <= order_count_r[commit_turn_r];
+      end else begin
+        if (commit_end) begin
+          commit_active_r <= 1'b0;
+        end
+        if (commit_issue) begin
+          commit_pos_r <= commit_pos_r - 1'b1;
+        end
+      end
+      c1_valid_r <= commit_issue;
+      c2_valid_r <= c1_valid_r;
+    end
+  end
+
+  assign commit_k = order_rdata[commit_bank_r];
+  assign commit_entry = table_rdata[commit_bank_r];
+
+  always_ff @(posedge i_clk) begin
+    if (c1_valid_r) begin
+      c2_k_r <= commit_k;
+    end
+  end
+
+  assign commit_push = c2_valid_r && commit_entry.valid;
+
+  always_comb begin
+    commit_push_data = '0;
+    commit_push_data.lba = commit_entry.lba;
+    commit_push_data.expect_entry.kind = L2P_MAPPED;
+    commit_push_data.expect_entry.value = commit_entry.old_ppa;
+    commit_push_data.id = WBI_W'(commit_entry.lost);
+    if (commit_entry.lost) begin
+      commit_push_data.new_entry.kind = L2P_LOST;
+    end else begin
+      commit_push_data.new_entry.kind  = L2P_MAPPED;
+      commit_push_data.new_entry.value = commit_entry.new_ppa;
+    end
+  end
+
+  cfl_gc_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(CAS_W)
+  ) u_commit_out (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (commit_push),
+      .i_push_data(commit_push_data),
+      .i_pop      (cas_take && !take_immediate),
+      .o_head     (commit_head),
+      .o_empty    (commit_empty),
+      .o_count    (commit_count)
+  );
+
+  // Keep each group's check order and its units awaiting commit. A unit is
+  // recorded when it is programmed or lost, and its entry is cleared as it
+  // is committed, so a group never sees its predecessor's entries.
+  assign group_wdata = '{
+          valid: 1'b1,
+          lost: rd_op_r == OP_LOST,
+          lba: lba_rdata,
+          old_ppa: old_rdata,
+          new_ppa: new_rdata
+      };
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      table_we[bank] = 1'b0;
+      table_waddr[bank] = origin_rdata.k;
+      table_wdata[bank] = group_wdata;
+      if (sweep_r) begin
+        table_we[bank] = 1'b1;
+        table_waddr[bank] = sweep_index_r;
+        table_wdata[bank] = '0;
+      end else if (rd_to_group && (origin_rdata.bank == BANK_W'(bank))) begin
+        table_we[bank] = 1'b1;
+      end else if (c2_valid_r && (commit_bank_r == BANK_W'(bank))) begin
+        table_we[bank] = 1'b1;
+        table_waddr[bank] = c2_k_r;
+        table_wdata[bank] = '0;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_group
+    cfl_ram_1r1w #(
+        .DEPTH(SUMMARY_WORDS),
+        .WIDTH(K_W)
+    ) u_order (
+        .i_clk  (i_clk),
+        .i_re   (commit_issue && (commit_bank_r == BANK_W'(bank))),
+        .i_raddr(K_W'(commit_pos_r - 1'b1)),
+        .o_rdata(order_rdata[bank]),
+        .i_we   (i_order_valid && (i_order_bank == BANK_W'(bank))),
+        .i_waddr(order_count_r[bank][K_W-1:0]),
+        .i_wdata(i_order_k)
+    );
+
+    cfl_ram_1r1w #(
+        .DEPTH(SUMMARY_WORDS),
+        .WIDTH(ENTRY_W)
+    ) u_table (
+        .i_clk  (i_clk),
+        .i_re   (c1_valid_r && (commit_bank_r == BANK_W'(bank))),
+        .i_raddr(commit_k),
+        .o_rdata(table_rdata[bank]),
+        .i_we   (table_we[bank]),
+        .i_waddr(table_waddr[bank]),
+        .i_wdata(table_wdata[bank])
+    );
   end
 
   assign o_evt_relocation = evt_relocation_r;
   assign o_evt_cas_fail = evt_cas_fail_r;
 
   assign o_idle = tag_all && relq_empty && lost_empty && doneq_empty && !rd_valid_r &&
-      reloc_empty && cas_empty && reread_empty && !slot_free_valid_r;
+      reloc_empty && cas_empty && reread_empty && !slot_free_valid_r && (active_r == '0) &&
+      !commit_active_r && commit_empty && (cas_out_r == '0);
 
   // Report that no read unit is on its way to the allocator
   assign o_reloc_idle = relq_empty && reloc_empty && !(rd_valid_r && (rd_op_r == OP_RELOC));
@@ -451,13 +766,11 @@ module cfl_gc_pend
   // Shadow each tag through the allocator and the map
   logic [TAG_COUNT-1:0] in_alloc_r;
   logic [TAG_COUNT-1:0] placed_r;
-  logic [TAG_COUNT-1:0] in_cas_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_alloc_r <= '0;
       placed_r   <= '0;
-      in_cas_r   <= '0;
     end else begin
       if (o_reloc_valid && i_reloc_ready) begin
         in_alloc_r[o_reloc.tag] <= 1'b1;
@@ -468,12 +781,6 @@ module cfl_gc_pend
       end
       if (evt_done) begin
         in_alloc_r[i_reloc_evt.tag] <= 1'b0;
-      end
-      if (o_gcas_valid && i_gcas_ready) begin
-        in_cas_r[o_gcas.id] <= 1'b1;
-      end
-      if (i_gcas_rsp_valid) begin
-        in_cas_r[i_gcas_rsp.id] <= 1'b0;
       end
     end
   end
@@ -501,15 +808,42 @@ module cfl_gc_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_taken |-> held_r[i_reloc_evt.tag])
   else $error("cfl_gc_pend: taken report for tag %0d, whose slot is already free", i_reloc_evt.tag);
 
-  a_cas_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gcas_valid && i_gcas_ready |-> !in_cas_r[o_gcas.id] && !in_alloc_r[o_gcas.id])
-  else $error("cfl_gc_pend: second CAS for tag %0d", o_gcas.id);
+  a_finish_after_program :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_finish |-> !in_alloc_r[rd_tag_r])
+  else $error("cfl_gc_pend: tag %0d committed while still in the allocator", rd_tag_r);
 
   a_cas_answer_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gcas_rsp_valid |-> in_cas_r[i_gcas_rsp.id])
-  else $error("cfl_gc_pend: CAS answer for tag %0d with none outstanding", i_gcas_rsp.id);
+    i_gcas_rsp_valid |-> (cas_out_r != '0) || cas_take)
+  else $error("cfl_gc_pend: CAS answer with none outstanding");
+
+  // A group takes units and order entries only between its start and its
+  // commit, and its table is written by one side at a time
+  a_group_unit_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_to_group |-> active_r[origin_rdata.bank] && !(commit_active_r &&
+      (commit_bank_r == origin_rdata.bank)))
+  else $error("cfl_gc_pend: unit of group bank %0d outside its collection", origin_rdata.bank);
+
+  a_order_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_order_valid |-> active_r[i_order_bank] && !scanned_r[i_order_bank] &&
+      (32'(order_count_r[i_order_bank]) < SUMMARY_WORDS))
+  else $error("cfl_gc_pend: check order entry for bank %0d outside its traversal", i_order_bank);
+
+  a_group_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_group_start & active_r) == '0)
+  else $error("cfl_gc_pend: group started on a bank that still waits for its commit");
+
+  a_finished_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (finished_r[0] <= expected_r[0]) && (finished_r[1] <= expected_r[1]))
+  else $error("cfl_gc_pend: more units finished than found live");
+
+  a_victim_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_start |-> (active_r == '0) && !commit_active_r)
+  else $error("cfl_gc_pend: victim started with a group still open");
 
   a_doneq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(doneq_count) <= $countones(

@@ -4,7 +4,9 @@ module cfl_gc_read
 #(
     parameter int USER_LBAS = 2 ** 27,
     parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
+    parameter int MAP_PAGE_UNITS = 4,
+    localparam int K_W = $clog2(SUMMARY_WORDS),
+    localparam int PP_W = K_W - UNIT_W
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -17,6 +19,8 @@ module cfl_gc_read
     input  logic                                 i_page_valid,
     output logic                                 o_page_ready,
     input  ppa_t                                 i_page_ppa,
+    input  logic                                 i_page_bank,
+    input  logic [          PP_W-1:0]            i_page_index,
     input  logic [UNITS_PER_PAGE-1:0]            i_page_mask,
     input  logic [UNITS_PER_PAGE-1:0][LBA_W-1:0] i_page_lba,
 
@@ -37,6 +41,9 @@ module cfl_gc_read
     input  logic                 i_alloc_ready,
     output logic [    LBA_W-1:0] o_alloc_lba,
     output ppa_t                 o_alloc_ppa,
+    output logic                 o_alloc_summary,
+    output logic                 o_alloc_bank,
+    output logic [      K_W-1:0] o_alloc_k,
     input  logic [GC_PEND_W-1:0] i_alloc_tag,
     output logic                 o_relq_valid,
     input  logic                 i_relq_ready,
@@ -112,6 +119,8 @@ module cfl_gc_read
   // Page builder
   logic page_valid_r;
   ppa_t page_ppa_r;
+  logic page_bank_r;
+  logic [PP_W-1:0] page_index_r;
   logic [UNITS-1:0] page_mask_r;
   logic [UNITS-1:0] page_todo_r;
   logic [UNITS-1:0][LBA_W-1:0] page_lba_r;
@@ -206,6 +215,11 @@ module cfl_gc_read
     end
   end
 
+  // Name the summary group entry of a page unit, for its commit
+  assign o_alloc_summary = !(!live_empty && i_relq_ready);
+  assign o_alloc_bank = page_bank_r;
+  assign o_alloc_k = {page_index_r, page_unit};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       page_valid_r <= 1'b0;
@@ -218,10 +232,12 @@ module cfl_gc_read
 
   always_ff @(posedge i_clk) begin
     if (i_page_valid && o_page_ready) begin
-      page_ppa_r  <= i_page_ppa;
-      page_mask_r <= i_page_mask;
-      page_todo_r <= i_page_mask;
-      page_lba_r  <= i_page_lba;
+      page_ppa_r   <= i_page_ppa;
+      page_bank_r  <= i_page_bank;
+      page_index_r <= i_page_index;
+      page_mask_r  <= i_page_mask;
+      page_todo_r  <= i_page_mask;
+      page_lba_r   <= i_page_lba;
     end else if (page_gets_tag) begin
       page_todo_r[page_unit] <= 1'b0;
       page_tag_r[page_unit]  <= i_alloc_tag;
