@@ -11,11 +11,10 @@ module cfl_gc
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
     parameter bit LOCAL_COUNT_ANSWER = 0,
-    // Every unit takes the whole parameter set
-    /* verilator lint_off UNUSEDPARAM */
-    parameter bit HOST_MAP_EN = 1,
-    parameter bit COLD_STREAM_EN = 1
-    /* verilator lint_on UNUSEDPARAM */
+    localparam int OFFSET_W = PAGE_W + DIE_W + PLANE_W + UNIT_W,
+    localparam int FREE_W = SB_W + 1,
+    localparam int CREDIT_ADD_W = 6,
+    localparam int CREDIT_SUB_W = $clog2(STREAMS + 1)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -23,19 +22,19 @@ module cfl_gc
     output logic o_sweep_done,
 
     // Superblock state from the allocator
-    input  logic                i_vcount_valid,
-    input  logic [    SB_W-1:0] i_vcount_sb,
-    input  logic [VCOUNT_W-1:0] i_vcount,
-    input  logic                i_sb_closed_valid,
-    input  logic [    SB_W-1:0] i_sb_closed_sb,
-    input  logic [ECOUNT_W-1:0] i_sb_closed_ecount,
-    input  logic                i_sb_retire_valid,
-    input  logic [    SB_W-1:0] i_sb_retire_sb,
-    input  logic [        17:0] i_sb_retire_end,
-    input  logic [        10:0] i_free_count,
-    input  logic [         5:0] i_credit_add,
-    input  logic [         1:0] i_credit_sub,
-    output logic                o_gc_hold_host,
+    input  logic                    i_vcount_valid,
+    input  logic [        SB_W-1:0] i_vcount_sb,
+    input  logic [    VCOUNT_W-1:0] i_vcount,
+    input  logic                    i_sb_closed_valid,
+    input  logic [        SB_W-1:0] i_sb_closed_sb,
+    input  logic [    ECOUNT_W-1:0] i_sb_closed_ecount,
+    input  logic                    i_sb_retire_valid,
+    input  logic [        SB_W-1:0] i_sb_retire_sb,
+    input  logic [    OFFSET_W-1:0] i_sb_retire_end,
+    input  logic [      FREE_W-1:0] i_free_count,
+    input  logic [CREDIT_ADD_W-1:0] i_credit_add,
+    input  logic [CREDIT_SUB_W-1:0] i_credit_sub,
+    output logic                    o_gc_hold_host,
 
     // Relocations through the allocator
     output logic                   o_reloc_valid,
@@ -72,7 +71,7 @@ module cfl_gc
     // Summary beats forwarded by the map
     input  logic                   i_gsum_valid,
     output logic                   o_gsum_ready,
-    input  logic [          127:0] i_gsum_data,
+    input  logic [     BEAT_W-1:0] i_gsum_data,
     input  logic                   i_gsum_last,
     input  logic [META_SLOT_W-1:0] i_gsum_mslot,
 
@@ -113,18 +112,21 @@ module cfl_gc
     output logic o_evt_map_loss_cleared
 );
 
+  localparam int KINDS = 3;
+  localparam int KIND_W = $clog2(KINDS);
+
   logic                                  select_sweep_done;
   logic                                  engine_sweep_done;
   logic                                  victim_valid;
   logic                                  victim_ready;
   logic [        SB_W-1:0]               victim_sb;
-  logic [             1:0]               victim_kind;
+  logic [      KIND_W-1:0]               victim_kind;
   logic [    VCOUNT_W-1:0]               victim_vcount;
-  logic [            17:0]               victim_end;
-  logic                                  victim_done;
-  logic                                  engine_busy;
+  logic [    OFFSET_W-1:0]               victim_end;
   logic [RETIRE_FAILS-1:0]               retire_fail_valid;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
+  logic                                  victim_done;
+  logic                                  engine_busy;
   logic                                  vquery_valid;
   logic                                  vquery_ready;
   logic                                  vanswer_valid;

@@ -7,7 +7,7 @@ module cfl_gc_bank
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
     localparam int K_W = $clog2(SUMMARY_WORDS),
-    localparam int PP_W = K_W - 2
+    localparam int PP_W = K_W - UNIT_W
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -65,8 +65,12 @@ module cfl_gc_bank
   localparam int PAGE_DEPTH = 2;
   localparam int PAGE_FIELDS_W = PP_W + UNITS_PER_PAGE + UNITS_PER_PAGE * LBA_W;
   localparam logic [K_W-1:0] NIL = '1;
+  localparam int BANK_STATES = 8;
+  localparam int STATE_W = $clog2(BANK_STATES);
+  localparam int WORD_W = BEAT_W / UNITS_PER_PAGE;
+  localparam int KIND_BITS = $bits(oob_kind_e);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     B_IDLE,
     B_LOAD,
     B_LINK,
@@ -170,13 +174,14 @@ module cfl_gc_bank
   logic [BUCKET_W-1:0] list_rdata;
 
   // Extract the kind and value of one word of a beat
-  function automatic oob_kind_e word_kind(input logic [BEAT_W-1:0] beat, input logic [1:0] index);
-    return oob_kind_e'(beat[32*index+30+:2]);
+  function automatic oob_kind_e word_kind(input logic [BEAT_W-1:0] beat,
+                                          input logic [UNIT_W-1:0] index);
+    return oob_kind_e'(beat[WORD_W*index+WORD_W-KIND_BITS+:KIND_BITS]);
   endfunction
 
   function automatic logic [LBA_W-1:0] word_value(input logic [BEAT_W-1:0] beat,
-                                                  input logic [1:0] index);
-    return beat[32*index+:LBA_W];
+                                                  input logic [UNIT_W-1:0] index);
+    return beat[WORD_W*index+:LBA_W];
   endfunction
 
   // Sweep the head table to empty after reset
@@ -250,18 +255,18 @@ module cfl_gc_bank
   end
 
   // Keep data and map entries and bucket them by segment
-  assign l1_kind  = word_kind(beat_rdata, l1_k_r[1:0]);
-  assign l1_value = word_value(beat_rdata, l1_k_r[1:0]);
+  assign l1_kind  = word_kind(beat_rdata, l1_k_r[UNIT_W-1:0]);
+  assign l1_value = word_value(beat_rdata, l1_k_r[UNIT_W-1:0]);
 
   always_comb begin
     l1_linkable = 1'b0;
     l1_bucket   = l1_value[BUCKET_W-1:0];
     if (l1_kind == OOB_DATA) begin
-      l1_linkable = 32'(l1_value) < USER_LBAS;
+      l1_linkable = int'(l1_value) < USER_LBAS;
       l1_bucket   = l1_value[SEG_SHIFT+:BUCKET_W];
     end else if (l1_kind == OOB_MAP) begin
       // A map page is checked once, at its first unit
-      l1_linkable = (32'(l1_value) < SEGMENTS) && ((32'(l1_k_r) & (MAP_PAGE_UNITS - 1)) == 0);
+      l1_linkable = (int'(l1_value) < SEGMENTS) && ((int'(l1_k_r) & (MAP_PAGE_UNITS - 1)) == 0);
     end
   end
 
@@ -293,7 +298,7 @@ module cfl_gc_bank
 
   // Fetch each bucket's first entry and clear its head
   assign fetch_issue = (state_r == B_TRAV) && (fetch_index_r != bucket_count_r) &&
-      ((32'(start_count) + 32'(f1_valid_r) + 32'(f2_valid_r)) < START_DEPTH);
+      ((int'(start_count) + int'(f1_valid_r) + int'(f2_valid_r)) < START_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,7 +337,7 @@ module cfl_gc_bank
   assign succ_valid = from_link || held_valid_r || !start_empty;
   assign succ_k = from_link ? next_rdata : (held_valid_r ? held_k_r : start_head);
   assign chase_issue = (state_r == B_TRAV) && succ_valid &&
-      ((32'(out_count) + 32'(chase_pend_r)) < OUT_DEPTH);
+      ((int'(out_count) + int'(chase_pend_r)) < OUT_DEPTH);
   assign start_pop = chase_issue && !from_link && !held_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -358,8 +363,8 @@ module cfl_gc_bank
     end
   end
 
-  assign chase_kind  = word_kind(beat_rdata, chase_k_r[1:0]);
-  assign chase_value = word_value(beat_rdata, chase_k_r[1:0]);
+  assign chase_kind  = word_kind(beat_rdata, chase_k_r[UNIT_W-1:0]);
+  assign chase_value = word_value(beat_rdata, chase_k_r[UNIT_W-1:0]);
 
   cfl_gc_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -402,13 +407,13 @@ module cfl_gc_bank
     end else if (i_start) begin
       live_r <= '0;
     end else if (i_live_valid) begin
-      live_r[i_live_k[1:0]][i_live_k[K_W-1:2]] <= 1'b1;
+      live_r[i_live_k[UNIT_W-1:0]][i_live_k[K_W-1:UNIT_W]] <= 1'b1;
     end
   end
 
   // Scan plane pages in offset order
   assign scan_issue = (state_r == B_SCAN) && !scan_j_r[PP_W] &&
-      ((32'(page_count) + 32'(s1_valid_r)) < PAGE_DEPTH);
+      ((int'(page_count) + int'(s1_valid_r)) < PAGE_DEPTH);
 
   always_comb begin
     for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
@@ -442,7 +447,7 @@ module cfl_gc_bank
     page_push_data[PAGE_FIELDS_W-1-:PP_W] = s1_j_r;
     page_push_data[UNITS_PER_PAGE*LBA_W+:UNITS_PER_PAGE] = s1_mask_r;
     for (int unit = 0; unit < UNITS_PER_PAGE; unit++) begin
-      page_push_data[unit*LBA_W+:LBA_W] = beat_rdata[32*unit+:LBA_W];
+      page_push_data[unit*LBA_W+:LBA_W] = beat_rdata[WORD_W*unit+:LBA_W];
     end
   end
 
@@ -554,10 +559,10 @@ module cfl_gc_bank
     beat_raddr = '0;
     if (link_issue) begin
       beat_re = 1'b1;
-      beat_raddr = link_k_r[K_W-1:2];
+      beat_raddr = link_k_r[K_W-1:UNIT_W];
     end else if (chase_issue) begin
       beat_re = 1'b1;
-      beat_raddr = succ_k[K_W-1:2];
+      beat_raddr = succ_k[K_W-1:UNIT_W];
     end else if (scan_issue) begin
       beat_re = 1'b1;
       beat_raddr = scan_j_r[PP_W-1:0];
@@ -669,7 +674,7 @@ module cfl_gc_bank
   else $error("cfl_gc_bank: summary last flag on beat %0d", beat_count_r);
 
   a_buckets_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(bucket_count_r) <= BUCKETS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(bucket_count_r) <= BUCKETS)
   else $error("cfl_gc_bank: more buckets than the head table holds");
 
   a_no_link_read_hazard :
@@ -678,7 +683,7 @@ module cfl_gc_bank
   else $error("cfl_gc_bank: linker and traversal share the head table");
 
   a_chase_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chase_pend_r |-> (32'(out_count) != OUT_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chase_pend_r |-> (int'(out_count) != OUT_DEPTH))
   else $error("cfl_gc_bank: traversal output overflow");
 
   a_answer_pending :

@@ -152,7 +152,7 @@ module cfl_gc_check
   endfunction
 
   // Issue data checks, walked units first because they hold GC slots
-  assign gchk_room = (32'(gchk_count) < OUT_DEPTH);
+  assign gchk_room = (int'(gchk_count) < OUT_DEPTH);
   assign take_wchk = i_wchk_valid && gchk_room && id_any;
   assign take_entry_data = i_entry_valid && !i_entry_map && gchk_room && id_any && !i_wchk_valid;
   assign id_alloc = take_wchk || take_entry_data;
@@ -243,8 +243,8 @@ module cfl_gc_check
   // forced writebacks. A check that may find a live page needs room to hold
   // its force, and while it waits for room the polls go ahead, because only
   // a poll frees room.
-  assign gmchk_room = (32'(gmchk_count) < OUT_DEPTH);
-  assign map_capacity = (32'(record_count) + 32'(pending_force_count)) < MAP_DEPTH;
+  assign gmchk_room = (int'(gmchk_count) < OUT_DEPTH);
+  assign map_capacity = (int'(record_count) + int'(pending_force_count)) < MAP_DEPTH;
   assign take_wmap = i_wmap_valid && gmchk_room && map_capacity;
   assign take_entry_map = i_entry_valid && i_entry_map && gmchk_room && map_capacity &&
       !i_wmap_valid;
@@ -303,7 +303,7 @@ module cfl_gc_check
       .o_count    (record_count)
   );
 
-  assign record_full = (32'(record_count) == MAP_DEPTH);
+  assign record_full = (int'(record_count) == MAP_DEPTH);
   assign record_head = record_t'(record_head_bits);
   assign force_push  = i_gmchk_rsp_valid && !record_head.poll && i_gmchk_rsp_live;
   assign retire_poll = i_gmchk_rsp_valid && record_head.poll && !i_gmchk_rsp_live;
@@ -416,12 +416,12 @@ module cfl_gc_check
 
   a_map_answer_after_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gmchk_rsp_valid |-> (32'(record_count) > 32'(gmchk_count)))
+    i_gmchk_rsp_valid |-> (int'(record_count) > int'(gmchk_count)))
   else $error("cfl_gc_check: map check answered before the map took it");
 
   a_force_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    force_push |-> (32'(pending_force_count) < MAP_DEPTH))
+    force_push |-> (int'(pending_force_count) < MAP_DEPTH))
   else $error("cfl_gc_check: no room for a forced writeback");
 
   a_poll_entry_valid :

@@ -9,7 +9,9 @@ module cfl_gc_engine
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
-    localparam int OFFSET_W = 18
+    localparam int OFFSET_W = PAGE_W + DIE_W + PLANE_W + UNIT_W,
+    localparam int KINDS = 3,
+    localparam int KIND_W = $clog2(KINDS)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -19,7 +21,7 @@ module cfl_gc_engine
     input  logic                                  i_victim_valid,
     output logic                                  o_victim_ready,
     input  logic [        SB_W-1:0]               i_victim_sb,
-    input  logic [             1:0]               i_victim_kind,
+    input  logic [      KIND_W-1:0]               i_victim_kind,
     input  logic [    OFFSET_W-1:0]               i_victim_end,
     input  logic [RETIRE_FAILS-1:0]               i_retire_fail_valid,
     input  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_retire_fail_group,
@@ -102,19 +104,22 @@ module cfl_gc_engine
 
   localparam int UNITS_PER_SB = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int K_W = $clog2(SUMMARY_WORDS);
-  localparam int PP_W = K_W - 2;
+  localparam int PP_W = K_W - UNIT_W;
   localparam int GROUP_W = OFFSET_W - K_W;
   localparam int GROUPS = (UNITS_PER_SB + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
   localparam int GROUP_CNT_W = GROUP_W + 1;
-  localparam int PPN_W = OFFSET_W - 2;
+  localparam int PPN_W = OFFSET_W - UNIT_W;
   localparam int PLANE_BITS = $clog2(PLANES);
   localparam int DIE_BITS = $clog2(DIES);
   localparam int DIE_GROUP_UNITS = PLANES * UNITS_PER_PAGE;
   localparam int RANGE_DEPTH = 2;
-  localparam logic [1:0] KIND_WEAR = 2'd1;
-  localparam logic [1:0] KIND_RETIRE = 2'd2;
+  localparam int BANKS = 2;
+  localparam int VICTIM_STATES = 8;
+  localparam int STATE_W = $clog2(VICTIM_STATES);
+  localparam logic [KIND_W-1:0] KIND_WEAR = KIND_W'(1);
+  localparam logic [KIND_W-1:0] KIND_RETIRE = KIND_W'(2);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     V_IDLE,
     V_RUN,
     V_QUERY,
@@ -130,7 +135,7 @@ module cfl_gc_engine
   victim_state_e state_nxt;
   logic accept;
   logic [SB_W-1:0] sb_r;
-  logic [1:0] kind_r;
+  logic [KIND_W-1:0] kind_r;
   logic quiet;
   logic answer;
   logic answer_empty;
@@ -145,32 +150,32 @@ module cfl_gc_engine
   logic load_bank;
   logic srd_valid_r;
   srd_req_t srd_r;
-  logic [1:0][GROUP_W-1:0] bank_group_r;
+  logic [BANKS-1:0][GROUP_W-1:0] bank_group_r;
   logic trav_bank_r;
   logic scan_bank_r;
 
   // Banks
-  logic [1:0] bank_sweep_done;
-  logic [1:0] bank_idle;
-  logic [1:0] bank_start;
-  logic [1:0] bank_beat;
-  logic [1:0] bank_done;
-  logic [1:0] bank_failed;
-  logic [1:0] bank_failed_taken;
-  logic [1:0] bank_entry_valid;
-  logic [1:0] bank_entry_ready;
-  logic [1:0][K_W-1:0] bank_entry_k;
-  logic [1:0] bank_entry_map;
-  logic [1:0][LBA_W-1:0] bank_entry_value;
-  logic [1:0] bank_trav_done;
-  logic [1:0] bank_live;
-  logic [1:0] bank_answer;
-  logic [1:0] bank_page_valid;
-  logic [1:0] bank_page_ready;
-  logic [1:0][PP_W-1:0] bank_page_index;
-  logic [1:0][UNITS_PER_PAGE-1:0] bank_page_mask;
-  logic [1:0][UNITS_PER_PAGE-1:0][LBA_W-1:0] bank_page_lba;
-  logic [1:0] bank_scan_done;
+  logic [BANKS-1:0] bank_sweep_done;
+  logic [BANKS-1:0] bank_idle;
+  logic [BANKS-1:0] bank_start;
+  logic [BANKS-1:0] bank_beat;
+  logic [BANKS-1:0] bank_done;
+  logic [BANKS-1:0] bank_failed;
+  logic [BANKS-1:0] bank_failed_taken;
+  logic [BANKS-1:0] bank_entry_valid;
+  logic [BANKS-1:0] bank_entry_ready;
+  logic [BANKS-1:0][K_W-1:0] bank_entry_k;
+  logic [BANKS-1:0] bank_entry_map;
+  logic [BANKS-1:0][LBA_W-1:0] bank_entry_value;
+  logic [BANKS-1:0] bank_trav_done;
+  logic [BANKS-1:0] bank_live;
+  logic [BANKS-1:0] bank_answer;
+  logic [BANKS-1:0] bank_page_valid;
+  logic [BANKS-1:0] bank_page_ready;
+  logic [BANKS-1:0][PP_W-1:0] bank_page_index;
+  logic [BANKS-1:0][UNITS_PER_PAGE-1:0] bank_page_mask;
+  logic [BANKS-1:0][UNITS_PER_PAGE-1:0][LBA_W-1:0] bank_page_lba;
+  logic [BANKS-1:0] bank_scan_done;
 
   // Walks
   logic range_push;
@@ -226,7 +231,7 @@ module cfl_gc_engine
   logic [GC_PEND_W-1:0] alloc_tag;
   logic order_valid;
   logic pend_sweep_done;
-  logic [1:0] group_idle;
+  logic [BANKS-1:0] group_idle;
   logic relq_valid;
   logic relq_ready;
   logic [GC_PEND_W-1:0] relq_tag;
@@ -254,9 +259,9 @@ module cfl_gc_engine
   function automatic ppa_t offset_ppa(input logic [SB_W-1:0] sb, input logic [OFFSET_W-1:0] offset);
     logic [PPN_W-1:0] plane_page;
     offset_ppa = '0;
-    plane_page = offset[OFFSET_W-1:2];
+    plane_page = offset[OFFSET_W-1:UNIT_W];
     offset_ppa.sb = sb;
-    offset_ppa.unit = offset[1:0];
+    offset_ppa.unit = offset[UNIT_W-1:0];
     offset_ppa.plane = PLANE_W'(plane_page & PPN_W'(PLANES - 1));
     offset_ppa.die = DIE_W'((plane_page >> PLANE_BITS) & PPN_W'(DIES - 1));
     offset_ppa.page = PAGE_W'(plane_page >> (PLANE_BITS + DIE_BITS));
@@ -264,7 +269,7 @@ module cfl_gc_engine
 
   // Find the offset of a group's summary unit
   function automatic logic [OFFSET_W-1:0] summary_offset(input logic [GROUP_CNT_W-1:0] group);
-    if (32'(group) == GROUPS - 1) begin
+    if (int'(group) == GROUPS - 1) begin
       return OFFSET_W'(UNITS_PER_SB - 1);
     end
     return {GROUP_W'(group), K_W'(SUMMARY_WORDS - 1)};
@@ -274,7 +279,7 @@ module cfl_gc_engine
   function automatic logic [PPN_W-1:0] group_end(input logic [GROUP_W-1:0] group);
     logic [PPN_W:0] next_start;
     next_start = {1'b0, group, PP_W'(0)} + (PPN_W + 1)'(SUMMARY_WORDS / UNITS_PER_PAGE);
-    if (32'(next_start) > UNITS_PER_SB / UNITS_PER_PAGE) begin
+    if (int'(next_start) > UNITS_PER_SB / UNITS_PER_PAGE) begin
       return PPN_W'(UNITS_PER_SB / UNITS_PER_PAGE);
     end
     return next_start[PPN_W-1:0];
@@ -300,7 +305,7 @@ module cfl_gc_engine
   // Read summaries in group order into alternate banks
   assign load_bank = group_next_r[0];
   assign load = (state_r == V_RUN) && (kind_r != KIND_RETIRE) &&
-      (32'(group_next_r) < GROUPS) && bank_idle[load_bank] && group_idle[load_bank] &&
+      (int'(group_next_r) < GROUPS) && bank_idle[load_bank] && group_idle[load_bank] &&
       !srd_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -348,7 +353,7 @@ module cfl_gc_engine
   assign o_gsum_ready = sweep_done;
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       bank_start[bank] = load && (load_bank == 1'(bank));
       bank_beat[bank] = i_gsum_valid && sweep_done &&
           (i_gsum_mslot == META_SLOT_W'(MSLOT_GC_SUMMARY_BASE + bank));
@@ -357,7 +362,7 @@ module cfl_gc_engine
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     cfl_gc_bank #(
         .USER_LBAS     (USER_LBAS),
         .SEG_ENTRIES   (SEG_ENTRIES),
@@ -404,7 +409,7 @@ module cfl_gc_engine
   assign entry_ppa = offset_ppa(sb_r, {bank_group_r[trav_bank_r], entry_k});
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       bank_entry_ready[bank] = entry_ready && (trav_bank_r == 1'(bank));
       bank_live[bank] = live_valid && (live_bank == 1'(bank));
       bank_answer[bank] = answer_valid && (answer_bank == 1'(bank));
@@ -415,7 +420,7 @@ module cfl_gc_engine
   // Send pages of the scanning bank to the reads
   assign page_valid = bank_page_valid[scan_bank_r];
   assign page_ppa = offset_ppa(
-      sb_r, {bank_group_r[scan_bank_r], bank_page_index[scan_bank_r], 2'b00}
+      sb_r, {bank_group_r[scan_bank_r], bank_page_index[scan_bank_r], UNIT_W'(0)}
   );
 
   // Walk whole plane pages of a retired superblock or of a group whose
@@ -426,7 +431,7 @@ module cfl_gc_engine
     bank_failed_taken = '0;
     if (accept && (i_victim_kind == KIND_RETIRE)) begin
       range_push = (i_victim_end != '0);
-      range_push_data = {PPN_W'(0), i_victim_end[OFFSET_W-1:2]};
+      range_push_data = {PPN_W'(0), i_victim_end[OFFSET_W-1:UNIT_W]};
     end else if (!range_full && bank_failed[0]) begin
       range_push = 1'b1;
       bank_failed_taken[0] = 1'b1;
@@ -452,7 +457,7 @@ module cfl_gc_engine
       .o_count    (range_count)
   );
 
-  assign range_full = (32'(range_count) == RANGE_DEPTH);
+  assign range_full = (int'(range_count) == RANGE_DEPTH);
 
   assign range_pop  = !gen_valid_r && !range_empty;
 
@@ -569,7 +574,7 @@ module cfl_gc_engine
       .i_page_lba       (bank_page_lba[scan_bank_r]),
       .i_walk_valid     (gen_valid_r && !gen_skip),
       .o_walk_ready     (walk_ready),
-      .i_walk_ppa       (offset_ppa(sb_r, {gen_pp_r, 2'b00})),
+      .i_walk_ppa       (offset_ppa(sb_r, {gen_pp_r, UNIT_W'(0)})),
       .i_reread_valid   (reread_valid),
       .o_reread_ready   (reread_ready),
       .i_reread_tag     (reread_tag),
@@ -667,7 +672,7 @@ module cfl_gc_engine
   );
 
   // Detect the end of the victim's work
-  assign quiet = (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS)) &&
+  assign quiet = (&bank_idle) && ((kind_r == KIND_RETIRE) || (int'(group_next_r) == GROUPS)) &&
       range_empty && !gen_valid_r && !srd_valid_r && check_idle && read_idle && pend_idle;
 
   // Ask for the count once every CAS is answered, judge it, flip the read
@@ -765,7 +770,7 @@ module cfl_gc_engine
       o_gc_pad <= 1'b0;
     end else begin
       o_gc_pad <= (state_r == V_RUN) && pend_reloc_idle && (read_slot_wait || (read_drained &&
-          (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS) ||
+          (&bank_idle) && ((kind_r == KIND_RETIRE) || (int'(group_next_r) == GROUPS) ||
           !group_idle[load_bank]) && range_empty && !gen_valid_r && !srd_valid_r && check_idle));
     end
   end
@@ -794,14 +799,14 @@ module cfl_gc_engine
   a_retire_end_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_victim_valid && (i_victim_kind == KIND_RETIRE) |->
-      (i_victim_end[1:0] == 2'b00) && (32'(i_victim_end) <= UNITS_PER_SB))
+      (i_victim_end[UNIT_W-1:0] == '0) && (int'(i_victim_end) <= UNITS_PER_SB))
   else $error("cfl_gc_engine: retire walk end %0d", i_victim_end);
 
   // Find which listed die groups lie before a walk end
   function automatic logic [RETIRE_FAILS-1:0] fails_before_end(
       input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] group, input logic [OFFSET_W-1:0] walk_end);
     for (int index = 0; index < RETIRE_FAILS; index++) begin
-      fails_before_end[index] = 32'(group[index]) * DIE_GROUP_UNITS < 32'(walk_end);
+      fails_before_end[index] = int'(group[index]) * DIE_GROUP_UNITS < int'(walk_end);
     end
   endfunction
 

@@ -80,6 +80,10 @@ module cfl_gc_pend
   localparam int RELOC_W = $bits(reloc_req_t);
   localparam int CAS_W = $bits(cas_req_t);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int SOURCES = 3;
+  localparam int SOURCE_W = $clog2(SOURCES);
+  localparam int OPS = 4;
+  localparam int OP_W = $clog2(OPS);
   localparam int ORIGIN_W = 1 + BANK_W + K_W;
   localparam int GROUP_CNT_W = K_W + 1;
   localparam int CAS_CNT_W = $clog2(TAG_COUNT + BANKS * SUMMARY_WORDS + 1);
@@ -103,13 +107,13 @@ module cfl_gc_pend
   } origin_t;
 
   // Table reads by source, and where their result goes
-  typedef enum logic [1:0] {
-    SRC_RELQ = 2'd0,
-    SRC_LOST = 2'd1,
-    SRC_DONE = 2'd2
+  typedef enum logic [SOURCE_W-1:0] {
+    SRC_RELQ = SOURCE_W'(0),
+    SRC_LOST = SOURCE_W'(1),
+    SRC_DONE = SOURCE_W'(2)
   } source_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [OP_W-1:0] {
     OP_RELOC,
     OP_CAS,
     OP_LOST,
@@ -144,8 +148,8 @@ module cfl_gc_pend
   logic [GC_PEND_W:0] doneq_count;
 
   // Table read stage
-  logic [2:0] eligible;
-  logic [1:0] rr_r;
+  logic [SOURCES-1:0] eligible;
+  logic [SOURCE_W-1:0] rr_r;
   logic select_valid;
   source_e select;
   logic [GC_PEND_W-1:0] select_tag;
@@ -305,8 +309,8 @@ module cfl_gc_pend
   );
 
   // Queue units that were read
-  assign relq_full = (32'(relq_count) == SMALL_DEPTH);
-  assign lost_full = (32'(lost_count) == SMALL_DEPTH);
+  assign relq_full = (int'(relq_count) == SMALL_DEPTH);
+  assign lost_full = (int'(lost_count) == SMALL_DEPTH);
   assign o_relq_ready = !relq_full;
   assign relq_push = i_relq_valid && !relq_full;
   assign o_lost_ready = !lost_full;
@@ -360,28 +364,28 @@ module cfl_gc_pend
   assign doneq_fail = doneq_head[0];
 
   // Pick one queue a cycle, round robin, whose output has room
-  assign reloc_credit = (32'(reloc_count) + 32'(rd_valid_r && (rd_op_r == OP_RELOC))) < OUT_DEPTH;
-  assign cas_credit = (32'(cas_count) +
-      32'(rd_valid_r && ((rd_op_r == OP_CAS) || (rd_op_r == OP_LOST)))) < OUT_DEPTH;
-  assign reread_credit = (32'(reread_count) + 32'(rd_valid_r && (rd_op_r == OP_REREAD))) <
+  assign reloc_credit = (int'(reloc_count) + int'(rd_valid_r && (rd_op_r == OP_RELOC))) < OUT_DEPTH;
+  assign cas_credit = (int'(cas_count) +
+      int'(rd_valid_r && ((rd_op_r == OP_CAS) || (rd_op_r == OP_LOST)))) < OUT_DEPTH;
+  assign reread_credit = (int'(reread_count) + int'(rd_valid_r && (rd_op_r == OP_REREAD))) <
       OUT_DEPTH;
   assign eligible[SRC_RELQ] = !relq_empty && reloc_credit;
   assign eligible[SRC_LOST] = !lost_empty && cas_credit;
   assign eligible[SRC_DONE] = !doneq_empty && (doneq_fail ? reread_credit : cas_credit);
 
   always_comb begin
-    logic [2:0] rotated;
-    logic [1:0] pick;
+    logic [ SOURCES-1:0] rotated;
+    logic [SOURCE_W-1:0] pick;
     case (rr_r)
-      2'd1: rotated = {eligible[0], eligible[2], eligible[1]};
-      2'd2: rotated = {eligible[1], eligible[0], eligible[2]};
+      SOURCE_W'(1): rotated = {eligible[0], eligible[2], eligible[1]};
+      SOURCE_W'(2): rotated = {eligible[1], eligible[0], eligible[2]};
       default: rotated = eligible;
     endcase
-    pick = rotated[0] ? 2'd0 : (rotated[1] ? 2'd1 : 2'd2);
+    pick = rotated[0] ? SOURCE_W'(0) : (rotated[1] ? SOURCE_W'(1) : SOURCE_W'(2));
     select_valid = rotated != '0;
     case (rr_r)
-      2'd1: select = source_e'((pick == 2'd2) ? 2'd0 : pick + 2'd1);
-      2'd2: select = source_e'((pick == 2'd0) ? 2'd2 : pick - 2'd1);
+      SOURCE_W'(1): select = source_e'((pick == SOURCE_W'(2)) ? SOURCE_W'(0) : pick + 1'b1);
+      SOURCE_W'(2): select = source_e'((pick == SOURCE_W'(0)) ? SOURCE_W'(2) : pick - 1'b1);
       default: select = source_e'(pick);
     endcase
   end
@@ -405,7 +409,7 @@ module cfl_gc_pend
     end else begin
       rd_valid_r <= select_valid;
       if (select_valid) begin
-        rr_r <= (select == SRC_DONE) ? 2'd0 : 2'(select) + 2'd1;
+        rr_r <= (select == SRC_DONE) ? SOURCE_W'(0) : select + 1'b1;
       end
     end
   end
@@ -621,7 +625,7 @@ module cfl_gc_pend
   // that the segments checked last, and likely still cached, go first
   assign commit_start = !commit_active_r && group_ready[commit_turn_r];
   assign commit_issue = commit_active_r && (commit_pos_r != '0) &&
-      ((32'(commit_count) + 32'(c1_valid_r) + 32'(c2_valid_r)) < OUT_DEPTH);
+      ((int'(commit_count) + int'(c1_valid_r) + int'(c2_valid_r)) < OUT_DEPTH);
   assign commit_end = commit_active_r && (commit_pos_r == '0) && !c1_valid_r && !c2_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -828,7 +832,7 @@ module cfl_gc_pend
   a_order_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_order_valid |-> active_r[i_order_bank] && !scanned_r[i_order_bank] &&
-      (32'(order_count_r[i_order_bank]) < SUMMARY_WORDS))
+      (int'(order_count_r[i_order_bank]) < SUMMARY_WORDS))
   else $error("cfl_gc_pend: check order entry for bank %0d outside its traversal", i_order_bank);
 
   a_group_start_idle :
@@ -846,7 +850,7 @@ module cfl_gc_pend
   else $error("cfl_gc_pend: victim started with a group still open");
 
   a_doneq_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(doneq_count) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(doneq_count) <= $countones(
       ~in_alloc_r
   ))
   else $error("cfl_gc_pend: more program results queued than tags");

@@ -86,8 +86,10 @@ module cfl_gc_read
   localparam int CHECK_DEPTH = 2;
   localparam int WCHK_W = GC_SLOT_W + LBA_W + PPA_W;
   localparam int WMAP_W = SEG_W + PPA_W;
+  localparam int REQUESTS = 4;
+  localparam int REQUEST_W = $clog2(REQUESTS);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [REQUEST_W-1:0] {
     REQ_NONE,
     REQ_REREAD,
     REQ_WALK,
@@ -125,7 +127,7 @@ module cfl_gc_read
   logic [UNITS-1:0] page_todo_r;
   logic [UNITS-1:0][LBA_W-1:0] page_lba_r;
   logic [UNITS-1:0][GC_PEND_W-1:0] page_tag_r;
-  logic [1:0] page_unit;
+  logic [UNIT_W-1:0] page_unit;
   logic page_wants_tag;
   logic page_gets_tag;
 
@@ -163,7 +165,7 @@ module cfl_gc_read
   logic remain_valid_r;
   logic [UNITS-1:0] remain_r;
   logic [UNITS-1:0] remain;
-  logic [1:0] unit;
+  logic [UNIT_W-1:0] unit;
   logic [GC_SLOT_W-1:0] unit_slot;
   ppa_t unit_ppa;
   oob_t unit_oob;
@@ -186,11 +188,11 @@ module cfl_gc_read
   logic last_unit;
 
   // Find the lowest set unit of a page mask
-  function automatic logic [1:0] first_unit(input logic [UNITS-1:0] mask);
+  function automatic logic [UNIT_W-1:0] first_unit(input logic [UNITS-1:0] mask);
     first_unit = '0;
     for (int index = UNITS - 1; index >= 0; index--) begin
       if (mask[index]) begin
-        first_unit = 2'(index);
+        first_unit = UNIT_W'(index);
       end
     end
   endfunction
@@ -288,11 +290,11 @@ module cfl_gc_read
       issue_mask[i_reread_ppa.unit] = 1'b1;
       issue_tag[i_reread_ppa.unit] = i_reread_tag;
       issue_lba[i_reread_ppa.unit] = i_reread_lba;
-    end else if (i_walk_valid && (32'(free_slots) >= UNITS)) begin
+    end else if (i_walk_valid && (int'(free_slots) >= UNITS)) begin
       request = REQ_WALK;
       issue_ppa = i_walk_ppa;
       issue_mask = '1;
-    end else if (page_valid_r && (page_todo_r == '0) && (32'(free_slots) >= $countones(
+    end else if (page_valid_r && (page_todo_r == '0) && (int'(free_slots) >= $countones(
             page_mask_r
         ))) begin
       request = REQ_PAGE;
@@ -319,7 +321,7 @@ module cfl_gc_read
     end
   end
 
-  assign grd_room = (32'(grd_count) < GRD_DEPTH);
+  assign grd_room = (int'(grd_count) < GRD_DEPTH);
   assign issue = (request != REQ_NONE) && grd_room && any_rid;
   assign o_reread_ready = grd_room && any_rid && (free_slots >= 1);
   assign o_walk_ready = issue && (request == REQ_WALK);
@@ -400,9 +402,9 @@ module cfl_gc_read
   assign unit_bad = done_fail[unit] || (unit_oob.kind != OOB_DATA) ||
       (unit_oob.lba != done_entry.lba[unit]);
   assign unit_walk_data = !done_fail[unit] && (unit_oob.kind == OOB_DATA) &&
-      (32'(unit_oob.lba) < USER_LBAS);
+      (int'(unit_oob.lba) < USER_LBAS);
   assign unit_walk_map = !done_fail[unit] && (unit_oob.kind == OOB_MAP) &&
-      (32'(unit_oob.lba) < SEGMENTS) && ((32'(unit) & (MAP_PAGE_UNITS - 1)) == 0);
+      (int'(unit_oob.lba) < SEGMENTS) && ((int'(unit) & (MAP_PAGE_UNITS - 1)) == 0);
 
   always_comb begin
     disp_relq = 1'b0;
@@ -444,8 +446,8 @@ module cfl_gc_read
   assign o_lost_tag = done_entry.tag[unit];
 
   // Queue checks of walked units, which keeps the check port off this path
-  assign wchk_room = (32'(wchk_count) < CHECK_DEPTH);
-  assign wmap_room = (32'(wmap_count) < CHECK_DEPTH);
+  assign wchk_room = (int'(wchk_count) < CHECK_DEPTH);
+  assign wmap_room = (int'(wmap_count) < CHECK_DEPTH);
 
   cfl_gc_fifo #(
       .DEPTH(CHECK_DEPTH),
@@ -569,7 +571,7 @@ module cfl_gc_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((slot_alloc & slot_busy_r) == '0) && ($countones(
       slot_alloc
-  ) == 32'(issue_need)))
+  ) == int'(issue_need)))
   else $error("cfl_gc_read: GC slot handed out twice");
 
   a_rid_free_busy :
@@ -578,7 +580,7 @@ module cfl_gc_read
 
   a_done_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grd_done_valid |-> (32'(i_grd_done.rid) < RIDS) && rid_busy_r[i_grd_done.rid[RID_IDX_W-1:0]])
+    i_grd_done_valid |-> (int'(i_grd_done.rid) < RIDS) && rid_busy_r[i_grd_done.rid[RID_IDX_W-1:0]])
   else $error("cfl_gc_read: completion for read ID %0d not in flight", i_grd_done.rid);
 
   a_read_has_units :
@@ -591,9 +593,9 @@ module cfl_gc_read
   else $error("cfl_gc_read: walk result for idle slot %0d", i_wres_slot);
 
   a_queues_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'(live_count) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(live_count) <= $countones(
       slot_busy_r
-  )) && (32'(done_count) <= $countones(
+  )) && (int'(done_count) <= $countones(
       rid_busy_r
   )))
   else $error("cfl_gc_read: queued units or completions exceed those in flight");
