@@ -728,9 +728,10 @@ module cfl_gc_engine
     endcase
   end
 
-  // A count left without map loss means a walked unit that could not be
-  // read may still be live. Its LBA is unknown, so the victim is retired
-  // rather than erased, and later reads of the unit fail as media errors.
+  // A count left after a walked unit could not be read may be that unit,
+  // whose LBA is unknown. The victim is then retired rather than erased, even
+  // under map loss, so later reads of the unit fail as media errors. Any
+  // other count left without map loss is a design error and also retires.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= V_IDLE;
