@@ -10,11 +10,10 @@ module cfl_gc
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
-    // Every unit takes the whole parameter set
-    /* verilator lint_off UNUSEDPARAM */
-    parameter bit HOST_MAP_EN = 1,
-    parameter bit COLD_STREAM_EN = 1
-    /* verilator lint_on UNUSEDPARAM */
+    localparam int OFFSET_W = PAGE_W + DIE_W + PLANE_W + UNIT_W,
+    localparam int FREE_W = SB_W + 1,
+    localparam int CREDIT_ADD_W = 6,
+    localparam int CREDIT_SUB_W = $clog2(STREAMS + 1)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -22,19 +21,19 @@ module cfl_gc
     output logic o_sweep_done,
 
     // Superblock state from the allocator
-    input  logic                i_vcount_valid,
-    input  logic [    SB_W-1:0] i_vcount_sb,
-    input  logic [VCOUNT_W-1:0] i_vcount,
-    input  logic                i_sb_closed_valid,
-    input  logic [    SB_W-1:0] i_sb_closed_sb,
-    input  logic [ECOUNT_W-1:0] i_sb_closed_ecount,
-    input  logic                i_sb_retire_valid,
-    input  logic [    SB_W-1:0] i_sb_retire_sb,
-    input  logic [        17:0] i_sb_retire_end,
-    input  logic [        10:0] i_free_count,
-    input  logic [         5:0] i_credit_add,
-    input  logic [         1:0] i_credit_sub,
-    output logic                o_gc_hold_host,
+    input  logic                    i_vcount_valid,
+    input  logic [        SB_W-1:0] i_vcount_sb,
+    input  logic [    VCOUNT_W-1:0] i_vcount,
+    input  logic                    i_sb_closed_valid,
+    input  logic [        SB_W-1:0] i_sb_closed_sb,
+    input  logic [    ECOUNT_W-1:0] i_sb_closed_ecount,
+    input  logic                    i_sb_retire_valid,
+    input  logic [        SB_W-1:0] i_sb_retire_sb,
+    input  logic [    OFFSET_W-1:0] i_sb_retire_end,
+    input  logic [      FREE_W-1:0] i_free_count,
+    input  logic [CREDIT_ADD_W-1:0] i_credit_add,
+    input  logic [CREDIT_SUB_W-1:0] i_credit_sub,
+    output logic                    o_gc_hold_host,
 
     // Failed die groups of a superblock to retire
     input logic [RETIRE_FAILS-1:0]               i_sb_retire_fail_valid,
@@ -52,6 +51,14 @@ module cfl_gc
     output logic                   o_clear_count_valid,
     output logic        [SB_W-1:0] o_clear_count_sb,
 
+    // Count query to the allocator
+    output logic                o_vquery_valid,
+    input  logic                i_vquery_ready,
+    output logic [    SB_W-1:0] o_vquery_sb,
+    input  logic                i_vanswer_valid,
+    input  logic [    SB_W-1:0] i_vanswer_sb,
+    input  logic [VCOUNT_W-1:0] i_vanswer_count,
+
     // Reads through the flash scheduler
     output logic      o_grd_valid,
     input  logic      i_grd_ready,
@@ -67,7 +74,7 @@ module cfl_gc
     // Summary beats forwarded by the map
     input  logic                   i_gsum_valid,
     output logic                   o_gsum_ready,
-    input  logic [          127:0] i_gsum_data,
+    input  logic [     BEAT_W-1:0] i_gsum_data,
     input  logic                   i_gsum_last,
     input  logic [META_SLOT_W-1:0] i_gsum_mslot,
 
@@ -108,24 +115,24 @@ module cfl_gc
     output logic o_evt_map_loss_cleared
 );
 
-  logic                select_sweep_done;
-  logic                engine_sweep_done;
-  logic                victim_valid;
-  logic                victim_ready;
-  logic [    SB_W-1:0] victim_sb;
-  logic [         1:0] victim_kind;
-  logic [VCOUNT_W-1:0] victim_vcount;
-  logic [        17:0] victim_end;
-  logic                victim_done;
-  logic                engine_busy;
+  localparam int KINDS = 3;
+  localparam int KIND_W = $clog2(KINDS);
+
+  logic                                  select_sweep_done;
+  logic                                  engine_sweep_done;
+  logic                                  victim_valid;
+  logic                                  victim_ready;
+  logic [        SB_W-1:0]               victim_sb;
+  logic [      KIND_W-1:0]               victim_kind;
+  logic [    VCOUNT_W-1:0]               victim_vcount;
+  logic [    OFFSET_W-1:0]               victim_end;
+  logic [RETIRE_FAILS-1:0]               retire_fail_valid;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
+  logic                                  victim_done;
+  logic                                  engine_busy;
 
   assign o_sweep_done = select_sweep_done && engine_sweep_done;
 
-  // The engine does not skip the failed die groups of a retire walk yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RETIRE_FAILS-1:0]               retire_fail_valid;
-  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cfl_gc_select #(
       .DIES       (DIES),
@@ -182,14 +189,18 @@ module cfl_gc
       .o_victim_ready        (victim_ready),
       .i_victim_sb           (victim_sb),
       .i_victim_kind         (victim_kind),
-      .i_victim_vcount       (victim_vcount),
       .i_victim_end          (victim_end),
+      .i_retire_fail_valid   (retire_fail_valid),
+      .i_retire_fail_group   (retire_fail_group),
       .o_victim_done         (victim_done),
       .o_engine_busy         (engine_busy),
       .o_gc_pad              (o_gc_pad),
-      .i_vcount_valid        (i_vcount_valid),
-      .i_vcount_sb           (i_vcount_sb),
-      .i_vcount              (i_vcount),
+      .o_vquery_valid        (o_vquery_valid),
+      .i_vquery_ready        (i_vquery_ready),
+      .o_vquery_sb           (o_vquery_sb),
+      .i_vanswer_valid       (i_vanswer_valid),
+      .i_vanswer_sb          (i_vanswer_sb),
+      .i_vanswer_count       (i_vanswer_count),
       .o_reloc_valid         (o_reloc_valid),
       .i_reloc_ready         (i_reloc_ready),
       .o_reloc               (o_reloc),
@@ -245,5 +256,6 @@ module cfl_gc
       .o_evt_cas_fail        (o_evt_cas_fail),
       .o_evt_map_loss_cleared(o_evt_map_loss_cleared)
   );
+
 
 endmodule

@@ -9,25 +9,33 @@ module cfl_gc_engine
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
-    localparam int OFFSET_W = 18
+    localparam int OFFSET_W = PAGE_W + DIE_W + PLANE_W + UNIT_W,
+    localparam int KINDS = 3,
+    localparam int KIND_W = $clog2(KINDS)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_sweep_done,
 
     // Victim from selection
-    input  logic                i_victim_valid,
-    output logic                o_victim_ready,
-    input  logic [    SB_W-1:0] i_victim_sb,
-    input  logic [         1:0] i_victim_kind,
-    input  logic [VCOUNT_W-1:0] i_victim_vcount,
-    input  logic [OFFSET_W-1:0] i_victim_end,
-    output logic                o_victim_done,
-    output logic                o_engine_busy,
-    output logic                o_gc_pad,
-    input  logic                i_vcount_valid,
-    input  logic [    SB_W-1:0] i_vcount_sb,
-    input  logic [VCOUNT_W-1:0] i_vcount,
+    input  logic                                  i_victim_valid,
+    output logic                                  o_victim_ready,
+    input  logic [        SB_W-1:0]               i_victim_sb,
+    input  logic [      KIND_W-1:0]               i_victim_kind,
+    input  logic [    OFFSET_W-1:0]               i_victim_end,
+    input  logic [RETIRE_FAILS-1:0]               i_retire_fail_valid,
+    input  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_retire_fail_group,
+    output logic                                  o_victim_done,
+    output logic                                  o_engine_busy,
+    output logic                                  o_gc_pad,
+
+    // Count of the victim once its last CAS is answered
+    output logic                o_vquery_valid,
+    input  logic                i_vquery_ready,
+    output logic [    SB_W-1:0] o_vquery_sb,
+    input  logic                i_vanswer_valid,
+    input  logic [    SB_W-1:0] i_vanswer_sb,
+    input  logic [VCOUNT_W-1:0] i_vanswer_count,
 
     // Allocator
     output logic                   o_reloc_valid,
@@ -96,25 +104,26 @@ module cfl_gc_engine
 
   localparam int UNITS_PER_SB = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int K_W = $clog2(SUMMARY_WORDS);
-  localparam int PP_W = K_W - 2;
+  localparam int PP_W = K_W - UNIT_W;
   localparam int GROUP_W = OFFSET_W - K_W;
   localparam int GROUPS = (UNITS_PER_SB + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
   localparam int GROUP_CNT_W = GROUP_W + 1;
-  localparam int PPN_W = OFFSET_W - 2;
+  localparam int PPN_W = OFFSET_W - UNIT_W;
   localparam int PLANE_BITS = $clog2(PLANES);
   localparam int DIE_BITS = $clog2(DIES);
-  localparam int HISTORY = 8;
-  localparam int SETTLE = 32;
-  localparam int SETTLE_W = $clog2(SETTLE + 1);
+  localparam int DIE_GROUP_UNITS = PLANES * UNITS_PER_PAGE;
   localparam int RANGE_DEPTH = 2;
-  localparam logic [1:0] KIND_WEAR = 2'd1;
-  localparam logic [1:0] KIND_RETIRE = 2'd2;
+  localparam int BANKS = 2;
+  localparam int VICTIM_STATES = 8;
+  localparam int STATE_W = $clog2(VICTIM_STATES);
+  localparam logic [KIND_W-1:0] KIND_WEAR = KIND_W'(1);
+  localparam logic [KIND_W-1:0] KIND_RETIRE = KIND_W'(2);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [STATE_W-1:0] {
     V_IDLE,
     V_RUN,
-    V_SETTLE,
-    V_WAIT,
+    V_QUERY,
+    V_ANSWER,
     V_CLEAR,
     V_FLIP,
     V_DRAIN,
@@ -126,18 +135,14 @@ module cfl_gc_engine
   victim_state_e state_nxt;
   logic accept;
   logic [SB_W-1:0] sb_r;
-  logic [1:0] kind_r;
-  logic [VCOUNT_W-1:0] count_r;
-  logic [VCOUNT_W-1:0] start_count;
-  logic [SETTLE_W-1:0] settle_r;
+  logic [KIND_W-1:0] kind_r;
   logic quiet;
-  logic tracking;
+  logic answer;
+  logic answer_empty;
+  logic retire_r;
   logic done_r;
   logic clear_r;
   logic sweep_done;
-  logic [HISTORY-1:0] history_valid_r;
-  logic [HISTORY-1:0][SB_W-1:0] history_sb_r;
-  logic [HISTORY-1:0][VCOUNT_W-1:0] history_count_r;
 
   // Summary groups
   logic [GROUP_CNT_W-1:0] group_next_r;
@@ -145,32 +150,32 @@ module cfl_gc_engine
   logic load_bank;
   logic srd_valid_r;
   srd_req_t srd_r;
-  logic [1:0][GROUP_W-1:0] bank_group_r;
+  logic [BANKS-1:0][GROUP_W-1:0] bank_group_r;
   logic trav_bank_r;
   logic scan_bank_r;
 
   // Banks
-  logic [1:0] bank_sweep_done;
-  logic [1:0] bank_idle;
-  logic [1:0] bank_start;
-  logic [1:0] bank_beat;
-  logic [1:0] bank_done;
-  logic [1:0] bank_failed;
-  logic [1:0] bank_failed_taken;
-  logic [1:0] bank_entry_valid;
-  logic [1:0] bank_entry_ready;
-  logic [1:0][K_W-1:0] bank_entry_k;
-  logic [1:0] bank_entry_map;
-  logic [1:0][LBA_W-1:0] bank_entry_value;
-  logic [1:0] bank_trav_done;
-  logic [1:0] bank_live;
-  logic [1:0] bank_answer;
-  logic [1:0] bank_page_valid;
-  logic [1:0] bank_page_ready;
-  logic [1:0][PP_W-1:0] bank_page_index;
-  logic [1:0][UNITS_PER_PAGE-1:0] bank_page_mask;
-  logic [1:0][UNITS_PER_PAGE-1:0][LBA_W-1:0] bank_page_lba;
-  logic [1:0] bank_scan_done;
+  logic [BANKS-1:0] bank_sweep_done;
+  logic [BANKS-1:0] bank_idle;
+  logic [BANKS-1:0] bank_start;
+  logic [BANKS-1:0] bank_beat;
+  logic [BANKS-1:0] bank_done;
+  logic [BANKS-1:0] bank_failed;
+  logic [BANKS-1:0] bank_failed_taken;
+  logic [BANKS-1:0] bank_entry_valid;
+  logic [BANKS-1:0] bank_entry_ready;
+  logic [BANKS-1:0][K_W-1:0] bank_entry_k;
+  logic [BANKS-1:0] bank_entry_map;
+  logic [BANKS-1:0][LBA_W-1:0] bank_entry_value;
+  logic [BANKS-1:0] bank_trav_done;
+  logic [BANKS-1:0] bank_live;
+  logic [BANKS-1:0] bank_answer;
+  logic [BANKS-1:0] bank_page_valid;
+  logic [BANKS-1:0] bank_page_ready;
+  logic [BANKS-1:0][PP_W-1:0] bank_page_index;
+  logic [BANKS-1:0][UNITS_PER_PAGE-1:0] bank_page_mask;
+  logic [BANKS-1:0][UNITS_PER_PAGE-1:0][LBA_W-1:0] bank_page_lba;
+  logic [BANKS-1:0] bank_scan_done;
 
   // Walks
   logic range_push;
@@ -183,6 +188,10 @@ module cfl_gc_engine
   logic gen_valid_r;
   logic [PPN_W-1:0] gen_pp_r;
   logic [PPN_W-1:0] gen_end_r;
+  logic gen_skip;
+  logic gen_step;
+  logic [RETIRE_FAILS-1:0] fail_valid_r;
+  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] fail_group_r;
   logic walk_ready;
 
   // Between the parts
@@ -216,7 +225,13 @@ module cfl_gc_engine
   logic alloc_ready;
   logic [LBA_W-1:0] alloc_lba;
   ppa_t alloc_ppa;
+  logic alloc_summary;
+  logic alloc_bank;
+  logic [K_W-1:0] alloc_k;
   logic [GC_PEND_W-1:0] alloc_tag;
+  logic order_valid;
+  logic pend_sweep_done;
+  logic [BANKS-1:0] group_idle;
   logic relq_valid;
   logic relq_ready;
   logic [GC_PEND_W-1:0] relq_tag;
@@ -244,9 +259,9 @@ module cfl_gc_engine
   function automatic ppa_t offset_ppa(input logic [SB_W-1:0] sb, input logic [OFFSET_W-1:0] offset);
     logic [PPN_W-1:0] plane_page;
     offset_ppa = '0;
-    plane_page = offset[OFFSET_W-1:2];
+    plane_page = offset[OFFSET_W-1:UNIT_W];
     offset_ppa.sb = sb;
-    offset_ppa.unit = offset[1:0];
+    offset_ppa.unit = offset[UNIT_W-1:0];
     offset_ppa.plane = PLANE_W'(plane_page & PPN_W'(PLANES - 1));
     offset_ppa.die = DIE_W'((plane_page >> PLANE_BITS) & PPN_W'(DIES - 1));
     offset_ppa.page = PAGE_W'(plane_page >> (PLANE_BITS + DIE_BITS));
@@ -254,7 +269,7 @@ module cfl_gc_engine
 
   // Find the offset of a group's summary unit
   function automatic logic [OFFSET_W-1:0] summary_offset(input logic [GROUP_CNT_W-1:0] group);
-    if (32'(group) == GROUPS - 1) begin
+    if (int'(group) == GROUPS - 1) begin
       return OFFSET_W'(UNITS_PER_SB - 1);
     end
     return {GROUP_W'(group), K_W'(SUMMARY_WORDS - 1)};
@@ -264,70 +279,34 @@ module cfl_gc_engine
   function automatic logic [PPN_W-1:0] group_end(input logic [GROUP_W-1:0] group);
     logic [PPN_W:0] next_start;
     next_start = {1'b0, group, PP_W'(0)} + (PPN_W + 1)'(SUMMARY_WORDS / UNITS_PER_PAGE);
-    if (32'(next_start) > UNITS_PER_SB / UNITS_PER_PAGE) begin
+    if (int'(next_start) > UNITS_PER_SB / UNITS_PER_PAGE) begin
       return PPN_W'(UNITS_PER_SB / UNITS_PER_PAGE);
     end
     return next_start[PPN_W-1:0];
   endfunction
 
-  assign sweep_done = &bank_sweep_done;
+  assign sweep_done = (&bank_sweep_done) && pend_sweep_done;
   assign o_sweep_done = sweep_done;
 
-  // Take a victim. The selection's count may trail the reports by a few
-  // cycles, so the newest recent report for the superblock wins.
+  // Take a victim
   assign o_victim_ready = (state_r == V_IDLE) && sweep_done;
   assign accept = i_victim_valid && o_victim_ready;
 
-  always_comb begin
-    start_count = i_victim_vcount;
-    for (int index = HISTORY - 1; index >= 0; index--) begin
-      if (history_valid_r[index] && (history_sb_r[index] == i_victim_sb)) begin
-        start_count = history_count_r[index];
-      end
-    end
-    if (i_vcount_valid && (i_vcount_sb == i_victim_sb)) begin
-      start_count = i_vcount;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      history_valid_r <= '0;
-    end else if (i_vcount_valid) begin
-      history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_vcount_valid) begin
-      history_sb_r    <= {history_sb_r[HISTORY-2:0], i_vcount_sb};
-      history_count_r <= {history_count_r[HISTORY-2:0], i_vcount};
-    end
-  end
-
-  // Follow the count until it is judged
-  assign tracking = (state_r == V_RUN) || (state_r == V_SETTLE) || (state_r == V_WAIT);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sb_r    <= '0;
-      kind_r  <= '0;
-      count_r <= '0;
+      sb_r   <= '0;
+      kind_r <= '0;
     end else if (accept) begin
-      sb_r    <= i_victim_sb;
-      kind_r  <= i_victim_kind;
-      count_r <= start_count;
-    end else if (clear_r) begin
-      count_r <= '0;
-    end else if (tracking && i_vcount_valid && (i_vcount_sb == sb_r)) begin
-      count_r <= i_vcount;
+      sb_r   <= i_victim_sb;
+      kind_r <= i_victim_kind;
     end
   end
 
   // Read summaries in group order into alternate banks
   assign load_bank = group_next_r[0];
   assign load = (state_r == V_RUN) && (kind_r != KIND_RETIRE) &&
-      (32'(group_next_r) < GROUPS) && bank_idle[load_bank] && !srd_valid_r;
+      (int'(group_next_r) < GROUPS) && bank_idle[load_bank] && group_idle[load_bank] &&
+      !srd_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,7 +353,7 @@ module cfl_gc_engine
   assign o_gsum_ready = sweep_done;
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       bank_start[bank] = load && (load_bank == 1'(bank));
       bank_beat[bank] = i_gsum_valid && sweep_done &&
           (i_gsum_mslot == META_SLOT_W'(MSLOT_GC_SUMMARY_BASE + bank));
@@ -383,7 +362,7 @@ module cfl_gc_engine
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     cfl_gc_bank #(
         .USER_LBAS     (USER_LBAS),
         .SEG_ENTRIES   (SEG_ENTRIES),
@@ -430,7 +409,7 @@ module cfl_gc_engine
   assign entry_ppa = offset_ppa(sb_r, {bank_group_r[trav_bank_r], entry_k});
 
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       bank_entry_ready[bank] = entry_ready && (trav_bank_r == 1'(bank));
       bank_live[bank] = live_valid && (live_bank == 1'(bank));
       bank_answer[bank] = answer_valid && (answer_bank == 1'(bank));
@@ -441,7 +420,7 @@ module cfl_gc_engine
   // Send pages of the scanning bank to the reads
   assign page_valid = bank_page_valid[scan_bank_r];
   assign page_ppa = offset_ppa(
-      sb_r, {bank_group_r[scan_bank_r], bank_page_index[scan_bank_r], 2'b00}
+      sb_r, {bank_group_r[scan_bank_r], bank_page_index[scan_bank_r], UNIT_W'(0)}
   );
 
   // Walk whole plane pages of a retired superblock or of a group whose
@@ -452,7 +431,7 @@ module cfl_gc_engine
     bank_failed_taken = '0;
     if (accept && (i_victim_kind == KIND_RETIRE)) begin
       range_push = (i_victim_end != '0);
-      range_push_data = {PPN_W'(0), i_victim_end[OFFSET_W-1:2]};
+      range_push_data = {PPN_W'(0), i_victim_end[OFFSET_W-1:UNIT_W]};
     end else if (!range_full && bank_failed[0]) begin
       range_push = 1'b1;
       bank_failed_taken[0] = 1'b1;
@@ -478,16 +457,43 @@ module cfl_gc_engine
       .o_count    (range_count)
   );
 
-  assign range_full = (32'(range_count) == RANGE_DEPTH);
+  assign range_full = (int'(range_count) == RANGE_DEPTH);
 
   assign range_pop  = !gen_valid_r && !range_empty;
+
+  // Keep the die groups whose program failed in a retire victim. The walk
+  // steps over their plane pages without reading them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_valid_r <= '0;
+    end else if (accept) begin
+      fail_valid_r <= (i_victim_kind == KIND_RETIRE) ? i_retire_fail_valid : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      fail_group_r <= i_retire_fail_group;
+    end
+  end
+
+  always_comb begin
+    gen_skip = 1'b0;
+    for (int index = 0; index < RETIRE_FAILS; index++) begin
+      if (fail_valid_r[index] && (DGROUP_W'(gen_pp_r >> PLANE_BITS) == fail_group_r[index])) begin
+        gen_skip = gen_valid_r;
+      end
+    end
+  end
+
+  assign gen_step = gen_valid_r && (walk_ready || gen_skip);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_valid_r <= 1'b0;
     end else if (range_pop) begin
       gen_valid_r <= 1'b1;
-    end else if (gen_valid_r && walk_ready && ((gen_pp_r + 1'b1) == gen_end_r)) begin
+    end else if (gen_step && ((gen_pp_r + 1'b1) == gen_end_r)) begin
       gen_valid_r <= 1'b0;
     end
   end
@@ -496,7 +502,7 @@ module cfl_gc_engine
     if (range_pop) begin
       gen_pp_r  <= range_head[2*PPN_W-1-:PPN_W];
       gen_end_r <= range_head[PPN_W-1:0];
-    end else if (gen_valid_r && walk_ready) begin
+    end else if (gen_step) begin
       gen_pp_r <= gen_pp_r + 1'b1;
     end
   end
@@ -562,11 +568,13 @@ module cfl_gc_engine
       .i_page_valid     (page_valid),
       .o_page_ready     (page_ready),
       .i_page_ppa       (page_ppa),
+      .i_page_bank      (scan_bank_r),
+      .i_page_index     (bank_page_index[scan_bank_r]),
       .i_page_mask      (bank_page_mask[scan_bank_r]),
       .i_page_lba       (bank_page_lba[scan_bank_r]),
-      .i_walk_valid     (gen_valid_r),
+      .i_walk_valid     (gen_valid_r && !gen_skip),
       .o_walk_ready     (walk_ready),
-      .i_walk_ppa       (offset_ppa(sb_r, {gen_pp_r, 2'b00})),
+      .i_walk_ppa       (offset_ppa(sb_r, {gen_pp_r, UNIT_W'(0)})),
       .i_reread_valid   (reread_valid),
       .o_reread_ready   (reread_ready),
       .i_reread_tag     (reread_tag),
@@ -576,6 +584,9 @@ module cfl_gc_engine
       .i_alloc_ready    (alloc_ready),
       .o_alloc_lba      (alloc_lba),
       .o_alloc_ppa      (alloc_ppa),
+      .o_alloc_summary  (alloc_summary),
+      .o_alloc_bank     (alloc_bank),
+      .o_alloc_k        (alloc_k),
       .i_alloc_tag      (alloc_tag),
       .o_relq_valid     (relq_valid),
       .i_relq_ready     (relq_ready),
@@ -605,16 +616,32 @@ module cfl_gc_engine
       .i_grd_done       (i_grd_done)
   );
 
+  // Record the check order of each group's data entries for its commit
+  assign order_valid = entry_valid && entry_ready && !entry_map;
+
   cfl_gc_pend u_pend (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .o_sweep_done     (pend_sweep_done),
       .o_idle           (pend_idle),
       .o_reloc_idle     (pend_reloc_idle),
       .i_cold           (kind_r == KIND_WEAR),
+      .i_victim_start   (accept),
+      .i_group_start    (bank_start),
+      .i_order_valid    (order_valid),
+      .i_order_bank     (trav_bank_r),
+      .i_order_k        (entry_k),
+      .i_live_valid     (live_valid),
+      .i_live_bank      (live_bank),
+      .i_group_scanned  (bank_scan_done),
+      .o_group_idle     (group_idle),
       .i_alloc_valid    (alloc_valid),
       .o_alloc_ready    (alloc_ready),
       .i_alloc_lba      (alloc_lba),
       .i_alloc_ppa      (alloc_ppa),
+      .i_alloc_summary  (alloc_summary),
+      .i_alloc_bank     (alloc_bank),
+      .i_alloc_k        (alloc_k),
       .o_alloc_tag      (alloc_tag),
       .i_relq_valid     (relq_valid),
       .o_relq_ready     (relq_ready),
@@ -645,10 +672,14 @@ module cfl_gc_engine
   );
 
   // Detect the end of the victim's work
-  assign quiet = (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS)) &&
+  assign quiet = (&bank_idle) && ((kind_r == KIND_RETIRE) || (int'(group_next_r) == GROUPS)) &&
       range_empty && !gen_valid_r && !srd_valid_r && check_idle && read_idle && pend_idle;
 
-  // Wait for the count, flip the read epoch, let the old epoch drain, release
+  // Ask for the count once every CAS is answered, judge it, flip the read
+  // epoch, let the old epoch drain and release
+  assign answer = (state_r == V_ANSWER) && i_vanswer_valid && (i_vanswer_sb == sb_r);
+  assign answer_empty = i_vanswer_count == '0;
+
   always_comb begin
     state_nxt = state_r;
     case (state_r)
@@ -659,25 +690,21 @@ module cfl_gc_engine
       end
       V_RUN: begin
         if (quiet) begin
-          state_nxt = V_SETTLE;
+          state_nxt = V_QUERY;
         end
       end
-      V_SETTLE: begin
-        if (settle_r == '0) begin
-          if (count_r == '0) begin
-            state_nxt = V_FLIP;
-          end else if (i_map_loss || walk_lost_r) begin
+      V_QUERY: begin
+        if (i_vquery_ready) begin
+          state_nxt = V_ANSWER;
+        end
+      end
+      V_ANSWER: begin
+        if (answer) begin
+          if (!answer_empty && i_map_loss && !walk_lost_r) begin
             state_nxt = V_CLEAR;
           end else begin
-            state_nxt = V_WAIT;
+            state_nxt = V_FLIP;
           end
-        end
-      end
-      V_WAIT: begin
-        if (count_r == '0) begin
-          state_nxt = V_FLIP;
-        end else if (i_map_loss || walk_lost_r) begin
-          state_nxt = V_CLEAR;
         end
       end
       V_CLEAR: begin
@@ -701,22 +728,23 @@ module cfl_gc_engine
     endcase
   end
 
-  // The settle time lets the last count reports arrive before the count is
-  // judged. A walked unit that could not be read may have been live, and
-  // its LBA is unknown, so its count is cleared like a map-loss leftover.
+  // A count left after a walked unit could not be read may be that unit,
+  // whose LBA is unknown. The victim is then retired rather than erased, even
+  // under map loss, so later reads of the unit fail as media errors. Any
+  // other count left without map loss is a design error and also retires.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= V_IDLE;
-      settle_r <= '0;
+      retire_r <= 1'b0;
       done_r <= 1'b0;
       walk_lost_r <= 1'b0;
       clear_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (state_r == V_RUN) begin
-        settle_r <= SETTLE_W'(SETTLE);
-      end else if ((state_r == V_SETTLE) && (settle_r != '0)) begin
-        settle_r <= settle_r - 1'b1;
+      if (accept) begin
+        retire_r <= (i_victim_kind == KIND_RETIRE);
+      end else if (answer && !answer_empty && (walk_lost_r || !i_map_loss)) begin
+        retire_r <= 1'b1;
       end
       done_r <= (state_r == V_RELEASE) && i_release_ready;
       if (accept) begin
@@ -724,29 +752,34 @@ module cfl_gc_engine
       end else if (walk_lost) begin
         walk_lost_r <= 1'b1;
       end
-      clear_r <= (state_r != V_CLEAR) && (state_nxt == V_CLEAR);
+      clear_r <= (state_r == V_ANSWER) && (state_nxt == V_CLEAR);
     end
   end
+
+  assign o_vquery_valid = (state_r == V_QUERY);
+  assign o_vquery_sb = sb_r;
 
   assign o_engine_busy = (state_r != V_IDLE);
 
   // Ask for the open GC die groups to be padded once the victim can move on
   // only when its relocations are programmed, because nothing else may fill
-  // those groups. A pad any earlier would cost write amplification.
+  // those groups. That includes a summary load that waits for the commit of
+  // the bank's previous group. A pad any earlier would cost write
+  // amplification.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_gc_pad <= 1'b0;
     end else begin
       o_gc_pad <= (state_r == V_RUN) && pend_reloc_idle && (read_slot_wait || (read_drained &&
-          (bank_idle == 2'b11) && ((kind_r == KIND_RETIRE) || (32'(group_next_r) == GROUPS)) &&
-          range_empty && !gen_valid_r && !srd_valid_r && check_idle));
+          (&bank_idle) && ((kind_r == KIND_RETIRE) || (int'(group_next_r) == GROUPS) ||
+          !group_idle[load_bank]) && range_empty && !gen_valid_r && !srd_valid_r && check_idle));
     end
   end
   assign o_victim_done = done_r;
   assign o_eflip_valid = (state_r == V_FLIP);
   assign o_release_valid = (state_r == V_RELEASE);
   assign o_release.sb = sb_r;
-  assign o_release.retire = (kind_r == KIND_RETIRE);
+  assign o_release.retire = retire_r;
   assign o_clear_count_valid = clear_r;
   assign o_clear_count_sb = sb_r;
   assign o_evt_map_loss_cleared = clear_r;
@@ -767,14 +800,35 @@ module cfl_gc_engine
   a_retire_end_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_victim_valid && (i_victim_kind == KIND_RETIRE) |->
-      (i_victim_end[1:0] == 2'b00) && (32'(i_victim_end) <= UNITS_PER_SB))
+      (i_victim_end[UNIT_W-1:0] == '0) && (int'(i_victim_end) <= UNITS_PER_SB))
   else $error("cfl_gc_engine: retire walk end %0d", i_victim_end);
+
+  // Find which listed die groups lie before a walk end
+  function automatic logic [RETIRE_FAILS-1:0] fails_before_end(
+      input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] group, input logic [OFFSET_W-1:0] walk_end);
+    for (int index = 0; index < RETIRE_FAILS; index++) begin
+      fails_before_end[index] = int'(group[index]) * DIE_GROUP_UNITS < int'(walk_end);
+    end
+  endfunction
+
+  // A failed die group was issued, so it lies before the end of the walk
+  a_retire_fail_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_victim_valid && (i_victim_kind == KIND_RETIRE) |->
+      (i_retire_fail_valid & ~fails_before_end(
+      i_retire_fail_group, i_victim_end
+  )) == '0)
+  else $error("cfl_gc_engine: failed die group past the retire walk end %0d", i_victim_end);
+
+  a_walk_skips_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_ready |-> !gen_skip)
+  else $error("cfl_gc_engine: walk read of failed die group at plane page %0d", gen_pp_r);
 
   a_victim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_victim_valid && !o_victim_ready |=> i_victim_valid &&
       $stable(
-      {i_victim_sb, i_victim_kind, i_victim_end}
+      {i_victim_sb, i_victim_kind, i_victim_end, i_retire_fail_valid, i_retire_fail_group}
   ))
   else $error("cfl_gc_engine: victim changed before it was taken");
 
@@ -797,23 +851,37 @@ module cfl_gc_engine
     o_eflip_valid && !i_eflip_ready |=> o_eflip_valid)
   else $error("cfl_gc_engine: epoch flip dropped before it was taken");
 
-  // A closed victim only loses units
-  a_count_falls :
+  a_vquery_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tracking && i_vcount_valid && (i_vcount_sb == sb_r) |-> (i_vcount <= count_r))
-  else $error("cfl_gc_engine: victim %0d count rose from %0d to %0d", sb_r, count_r, i_vcount);
+    o_vquery_valid && !i_vquery_ready |=> o_vquery_valid && $stable(
+      o_vquery_sb
+  ))
+  else $error("cfl_gc_engine: count query dropped before it was taken");
+
+  a_vanswer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vanswer_valid |-> (state_r == V_ANSWER) && (i_vanswer_sb == sb_r))
+  else $error("cfl_gc_engine: count answer for superblock %0d with no query", i_vanswer_sb);
 
   // Once every unit is answered and every forced page has moved, only map
-  // loss or an unreadable walked unit leaves a count
-  a_count_drained :
+  // loss or an unreadable walked unit can leave a count
+  a_count_explained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == V_SETTLE) && (settle_r == '0) && (count_r != '0) |-> i_map_loss || walk_lost_r)
-  else $error("cfl_gc_engine: victim %0d keeps %0d units with every unit answered", sb_r, count_r);
+    answer && !answer_empty |-> i_map_loss || walk_lost_r)
+  else
+    $error(
+        "cfl_gc_engine: victim %0d keeps %0d units with every unit answered", sb_r, i_vanswer_count
+    );
 
-  a_release_empty :
+  // A victim with a count and no map loss is never erased
+  a_erase_only_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid |-> (count_r == '0) && quiet)
-  else $error("cfl_gc_engine: victim %0d released with count %0d", sb_r, count_r);
+    answer && !answer_empty && !(i_map_loss && !walk_lost_r) |=> retire_r)
+  else $error("cfl_gc_engine: victim %0d would be erased with units left", sb_r);
+
+  a_release_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |-> quiet)
+  else $error("cfl_gc_engine: victim %0d released with work left", sb_r);
 
   a_summary_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,7 +4,9 @@ module cfl_gc_read
 #(
     parameter int USER_LBAS = 2 ** 27,
     parameter int SEGMENTS = 32768,
-    parameter int MAP_PAGE_UNITS = 4
+    parameter int MAP_PAGE_UNITS = 4,
+    localparam int K_W = $clog2(SUMMARY_WORDS),
+    localparam int PP_W = K_W - UNIT_W
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -17,6 +19,8 @@ module cfl_gc_read
     input  logic                                 i_page_valid,
     output logic                                 o_page_ready,
     input  ppa_t                                 i_page_ppa,
+    input  logic                                 i_page_bank,
+    input  logic [          PP_W-1:0]            i_page_index,
     input  logic [UNITS_PER_PAGE-1:0]            i_page_mask,
     input  logic [UNITS_PER_PAGE-1:0][LBA_W-1:0] i_page_lba,
 
@@ -37,6 +41,9 @@ module cfl_gc_read
     input  logic                 i_alloc_ready,
     output logic [    LBA_W-1:0] o_alloc_lba,
     output ppa_t                 o_alloc_ppa,
+    output logic                 o_alloc_summary,
+    output logic                 o_alloc_bank,
+    output logic [      K_W-1:0] o_alloc_k,
     input  logic [GC_PEND_W-1:0] i_alloc_tag,
     output logic                 o_relq_valid,
     input  logic                 i_relq_ready,
@@ -79,8 +86,10 @@ module cfl_gc_read
   localparam int CHECK_DEPTH = 2;
   localparam int WCHK_W = GC_SLOT_W + LBA_W + PPA_W;
   localparam int WMAP_W = SEG_W + PPA_W;
+  localparam int REQUESTS = 4;
+  localparam int REQUEST_W = $clog2(REQUESTS);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [REQUEST_W-1:0] {
     REQ_NONE,
     REQ_REREAD,
     REQ_WALK,
@@ -112,11 +121,13 @@ module cfl_gc_read
   // Page builder
   logic page_valid_r;
   ppa_t page_ppa_r;
+  logic page_bank_r;
+  logic [PP_W-1:0] page_index_r;
   logic [UNITS-1:0] page_mask_r;
   logic [UNITS-1:0] page_todo_r;
   logic [UNITS-1:0][LBA_W-1:0] page_lba_r;
   logic [UNITS-1:0][GC_PEND_W-1:0] page_tag_r;
-  logic [1:0] page_unit;
+  logic [UNIT_W-1:0] page_unit;
   logic page_wants_tag;
   logic page_gets_tag;
 
@@ -154,7 +165,7 @@ module cfl_gc_read
   logic remain_valid_r;
   logic [UNITS-1:0] remain_r;
   logic [UNITS-1:0] remain;
-  logic [1:0] unit;
+  logic [UNIT_W-1:0] unit;
   logic [GC_SLOT_W-1:0] unit_slot;
   ppa_t unit_ppa;
   oob_t unit_oob;
@@ -177,11 +188,11 @@ module cfl_gc_read
   logic last_unit;
 
   // Find the lowest set unit of a page mask
-  function automatic logic [1:0] first_unit(input logic [UNITS-1:0] mask);
+  function automatic logic [UNIT_W-1:0] first_unit(input logic [UNITS-1:0] mask);
     first_unit = '0;
     for (int index = UNITS - 1; index >= 0; index--) begin
       if (mask[index]) begin
-        first_unit = 2'(index);
+        first_unit = UNIT_W'(index);
       end
     end
   endfunction
@@ -206,6 +217,11 @@ module cfl_gc_read
     end
   end
 
+  // Name the summary group entry of a page unit, for its commit
+  assign o_alloc_summary = !(!live_empty && i_relq_ready);
+  assign o_alloc_bank = page_bank_r;
+  assign o_alloc_k = {page_index_r, page_unit};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       page_valid_r <= 1'b0;
@@ -218,10 +234,12 @@ module cfl_gc_read
 
   always_ff @(posedge i_clk) begin
     if (i_page_valid && o_page_ready) begin
-      page_ppa_r  <= i_page_ppa;
-      page_mask_r <= i_page_mask;
-      page_todo_r <= i_page_mask;
-      page_lba_r  <= i_page_lba;
+      page_ppa_r   <= i_page_ppa;
+      page_bank_r  <= i_page_bank;
+      page_index_r <= i_page_index;
+      page_mask_r  <= i_page_mask;
+      page_todo_r  <= i_page_mask;
+      page_lba_r   <= i_page_lba;
     end else if (page_gets_tag) begin
       page_todo_r[page_unit] <= 1'b0;
       page_tag_r[page_unit]  <= i_alloc_tag;
@@ -272,11 +290,11 @@ module cfl_gc_read
       issue_mask[i_reread_ppa.unit] = 1'b1;
       issue_tag[i_reread_ppa.unit] = i_reread_tag;
       issue_lba[i_reread_ppa.unit] = i_reread_lba;
-    end else if (i_walk_valid && (32'(free_slots) >= UNITS)) begin
+    end else if (i_walk_valid && (int'(free_slots) >= UNITS)) begin
       request = REQ_WALK;
       issue_ppa = i_walk_ppa;
       issue_mask = '1;
-    end else if (page_valid_r && (page_todo_r == '0) && (32'(free_slots) >= $countones(
+    end else if (page_valid_r && (page_todo_r == '0) && (int'(free_slots) >= $countones(
             page_mask_r
         ))) begin
       request = REQ_PAGE;
@@ -303,7 +321,7 @@ module cfl_gc_read
     end
   end
 
-  assign grd_room = (32'(grd_count) < GRD_DEPTH);
+  assign grd_room = (int'(grd_count) < GRD_DEPTH);
   assign issue = (request != REQ_NONE) && grd_room && any_rid;
   assign o_reread_ready = grd_room && any_rid && (free_slots >= 1);
   assign o_walk_ready = issue && (request == REQ_WALK);
@@ -384,9 +402,9 @@ module cfl_gc_read
   assign unit_bad = done_fail[unit] || (unit_oob.kind != OOB_DATA) ||
       (unit_oob.lba != done_entry.lba[unit]);
   assign unit_walk_data = !done_fail[unit] && (unit_oob.kind == OOB_DATA) &&
-      (32'(unit_oob.lba) < USER_LBAS);
+      (int'(unit_oob.lba) < USER_LBAS);
   assign unit_walk_map = !done_fail[unit] && (unit_oob.kind == OOB_MAP) &&
-      (32'(unit_oob.lba) < SEGMENTS) && ((32'(unit) & (MAP_PAGE_UNITS - 1)) == 0);
+      (int'(unit_oob.lba) < SEGMENTS) && ((int'(unit) & (MAP_PAGE_UNITS - 1)) == 0);
 
   always_comb begin
     disp_relq = 1'b0;
@@ -428,8 +446,8 @@ module cfl_gc_read
   assign o_lost_tag = done_entry.tag[unit];
 
   // Queue checks of walked units, which keeps the check port off this path
-  assign wchk_room = (32'(wchk_count) < CHECK_DEPTH);
-  assign wmap_room = (32'(wmap_count) < CHECK_DEPTH);
+  assign wchk_room = (int'(wchk_count) < CHECK_DEPTH);
+  assign wmap_room = (int'(wmap_count) < CHECK_DEPTH);
 
   cfl_gc_fifo #(
       .DEPTH(CHECK_DEPTH),
@@ -553,7 +571,7 @@ module cfl_gc_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ((slot_alloc & slot_busy_r) == '0) && ($countones(
       slot_alloc
-  ) == 32'(issue_need)))
+  ) == int'(issue_need)))
   else $error("cfl_gc_read: GC slot handed out twice");
 
   a_rid_free_busy :
@@ -562,7 +580,7 @@ module cfl_gc_read
 
   a_done_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grd_done_valid |-> (32'(i_grd_done.rid) < RIDS) && rid_busy_r[i_grd_done.rid[RID_IDX_W-1:0]])
+    i_grd_done_valid |-> (int'(i_grd_done.rid) < RIDS) && rid_busy_r[i_grd_done.rid[RID_IDX_W-1:0]])
   else $error("cfl_gc_read: completion for read ID %0d not in flight", i_grd_done.rid);
 
   a_read_has_units :
@@ -575,9 +593,9 @@ module cfl_gc_read
   else $error("cfl_gc_read: walk result for idle slot %0d", i_wres_slot);
 
   a_queues_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'(live_count) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(live_count) <= $countones(
       slot_busy_r
-  )) && (32'(done_count) <= $countones(
+  )) && (int'(done_count) <= $countones(
       rid_busy_r
   )))
   else $error("cfl_gc_read: queued units or completions exceed those in flight");
