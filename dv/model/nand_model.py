@@ -4,10 +4,11 @@ from collections import deque
 from dataclasses import dataclass, field
 
 from .encodings import (BEATS_PER_UNIT, FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_NAMES,
-                        FOP_PROGRAM, FOP_READ, FOP_ZERO, L2P, L2P_BUFFERED, L2P_MAPPED,
-                        L2P_UNMAPPED, META_SLOTS, MSLOT_PAD, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE,
+                        FOP_PROGRAM, FOP_READ, FOP_SLOT_READ, FOP_ZERO, L2P, L2P_BUFFERED,
+                        L2P_MAPPED, L2P_UNMAPPED, META_SLOTS, MSLOT_MSHR_BASE, MSLOT_PAD,
+                        MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, SUMMARY_MSLOTS,
                         OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY, POOL_GC, POOL_HOST, POOL_META,
-                        PPA, UNITS_PER_PAGE, WB_ENTRIES, Completion, Oob, split_beat,
+                        PPA, UNITS_PER_PAGE, WB_ENTRIES, BufferSlot, Completion, Oob, split_beat,
                         summary_header, summary_word)
 from .slots import PAD, ZERO, SlotError, describe
 
@@ -71,6 +72,7 @@ class FlashOp:
     taken_contents: list = None
     kind_name: str = None
     summary: tuple = None
+    map_frames: dict = None
 
     def name(self):
         return f"{FOP_NAMES[self.op]} id={self.id} die={self.die}"
@@ -111,10 +113,11 @@ class NandModel:
         self.fail_read_units = set()
         self.corrupt_read_units = set()
         self.summaries = {}
+        self.frames = {}
         self.durable = {}
         self.erase_progress = {}
         self.counts = {"host": 0, "gc": 0, "map": 0, "summary": 0, "pad": 0, "erases": 0,
-                       "map_reads": 0, "summary_reads": 0, "gc_reads": 0, "host_reads": 0,
+                       "map_reads": 0, "slot_reads": 0, "summary_reads": 0, "gc_reads": 0, "host_reads": 0,
                        "programs": 0, "reads": 0, "zeros": 0, "program_fails": 0,
                        "erase_fails": 0, "read_fails": 0, "victim_erases": 0}
         self.die_busy = [dict.fromkeys(DIE_TIME_KINDS, 0) for _ in range(geometry.dies)]
@@ -196,6 +199,8 @@ class NandModel:
                 self.violation(f"ZERO must be one beat with unit_mask 1 and seq 0: {first}")
             if first.slots[0].pool != POOL_HOST:
                 self.violation(f"ZERO into a non-host slot: {first}")
+        elif op.op == FOP_SLOT_READ:
+            self._check_slot_read(op)
         else:
             for beat in beats:
                 self._check_address(beat)
@@ -207,14 +212,17 @@ class NandModel:
 
             # Count operations outstanding on the die
             busy = [other for other in self.in_flight.values()
-                    if other.die == op.die and other.op != FOP_ZERO]
+                    if other.die == op.die and other.op not in (FOP_ZERO, FOP_SLOT_READ)]
             if len(busy) >= 2:
                 self.violation(f"{op.name()} is a third operation outstanding on die {op.die}: "
                                + ", ".join(other.name() for other in busy))
 
         # A descriptor offered before a failure was reported may still go out, and the
         # other dies of a failed erase may still be erased once
-        reported = self.failed_erase_sbs.get(first.sb)
+        if op.op == FOP_SLOT_READ:
+            reported = None
+        else:
+            reported = self.failed_erase_sbs.get(first.sb)
         if reported is not None and op.issued > reported[0]:
             if op.op == FOP_PROGRAM or (op.op == FOP_ERASE and op.die in reported[1]):
                 self.violation(f"{op.name()} of superblock {first.sb}, retired by a failed "
@@ -224,7 +232,7 @@ class NandModel:
         elif op.op == FOP_ERASE:
             self.erase_round[first.sb] = {op.die}
         reported = self.failed_program_sbs.get(first.sb)
-        if reported is not None and op.issued > reported:
+        if reported is not None and op.issued > reported and op.op != FOP_SLOT_READ:
             if op.op == FOP_ERASE:
                 self.violation(f"{op.name()} of superblock {first.sb}, retired by a failed "
                                f"program")
@@ -315,9 +323,79 @@ class NandModel:
             completion = Completion(id=op.id, kind=FCK_READ, last=1,
                                     writes=[(first.slots[0], ZERO)])
             self.outbox.append(("fcomp", completion, op, True))
+        elif op.op == FOP_SLOT_READ:
+            self._slot_read(op)
         else:
             self.die_queues[op.die].append(op)
         self.tick(self.cycle)
+
+    # Slot reads
+
+    def metadata_frame(self, mslot, beats):
+        """A map page or summary arrived on the metadata out stream."""
+        self.slots.meta_frame(mslot, beats)
+        self._frame(mslot)
+
+    def _frame(self, mslot):
+        """State of the page that a metadata slot holds now."""
+        number = self.slots.meta_frames[mslot]
+        state = self.frames.get(mslot)
+        if state is None or state["frame"] != number:
+            state = {"frame": number, "epoch": self.epoch, "done": None}
+            self.frames[mslot] = state
+        return state
+
+    def _check_slot_read(self, op):
+        beats = op.beats
+        first = beats[0]
+        if len(beats) != 1:
+            self.violation(f"{op.name()} has {len(beats)} beats, not one")
+        if first.die or first.plane or first.sb or first.page or first.unit_mask or first.seq \
+                or any(oob.pack() for oob in first.oobs):
+            self.violation(f"SLOT_READ with an address, unit_mask, seq or OOB set: {first}")
+        dest, source = first.slots[0], first.slots[1]
+        for slot, low, high, name in ((dest, MSLOT_MSHR_BASE, MSLOT_WBT_BASE, "destination"),
+                                      (source, MSLOT_WBT_BASE, MSLOT_SUMMARY_BASE, "source")):
+            mslot, unit = divmod(slot.index, UNITS_PER_PAGE)
+            if slot.pool != POOL_META or unit or not low <= mslot < high:
+                self.violation(f"SLOT_READ {name} slot {slot.pool}:{slot.index} is not a "
+                               f"map page slot of that use: {first}")
+        if any(slot.pack() for slot in first.slots[2:]):
+            self.violation(f"SLOT_READ with slots 2 and 3 set: {first}")
+
+        # The source must hold a page streamed since reset
+        mslot = source.index // UNITS_PER_PAGE
+        state = self._frame(mslot)
+        content = self.slots.meta[mslot][0]
+        if state["frame"] == 0 or content is None or content[0] != "B":
+            self.violation(f"SLOT_READ of metadata slot {mslot}, which holds no page")
+        if state["epoch"] != self.epoch:
+            self.violation(f"SLOT_READ of metadata slot {mslot}, whose page was streamed "
+                           f"before the last reset")
+
+    def _slot_read(self, op):
+        first = op.beats[0]
+        dest = first.slots[0].index // UNITS_PER_PAGE
+        source = first.slots[1].index // UNITS_PER_PAGE
+        units = -(-self.geometry.seg_entries // (BEATS_PER_UNIT * 4))
+        beats = []
+        writes = []
+        for unit in range(units):
+            content = self.slots.meta[source][unit]
+            if content is None or content[0] != "B":
+                self.violation(f"{op.name()}: unit {unit} of metadata slot {source} holds "
+                               f"{describe(content)}")
+            beats.extend(content[1])
+            writes.append((BufferSlot(POOL_META, dest * UNITS_PER_PAGE + unit), content))
+        self.counts["slot_reads"] += 1
+        self.history.append(f"{op.name()} slot {source} -> {dest} at {self.cycle}")
+        self.outbox.append(("min", dest, beats, op))
+        self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_READ, last=1,
+                                                writes=writes), op, True))
+
+    def slot_page_done(self, mslot):
+        """Cycle at which the program of the slot's current page was done, or None."""
+        return self._frame(mslot)["done"]
 
     # Execution
 
@@ -377,6 +455,11 @@ class NandModel:
                     content = PAD
                 contents.append(content)
         op.taken_contents = contents
+        op.map_frames = {beat.slots[unit].index // UNITS_PER_PAGE:
+                         self._frame(beat.slots[unit].index // UNITS_PER_PAGE)["frame"]
+                         for beat in op.beats for unit in range(UNITS_PER_PAGE)
+                         if beat.oobs[unit].kind == OOB_MAP and
+                         beat.slots[unit].pool == POOL_META}
         op.taken_sent = True
         self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_TAKEN, last=1), op, False))
 
@@ -403,7 +486,7 @@ class NandModel:
             page_unit = slot.index % UNITS_PER_PAGE
             self._check_map_unit(where, oob.lba, page_unit, content[1])
         elif oob.kind == OOB_SUMMARY:
-            if slot.pool != POOL_META or not MSLOT_SUMMARY_BASE <= mslot < MSLOT_PAD:
+            if slot.pool != POOL_META or mslot not in SUMMARY_MSLOTS:
                 self.violation(f"{where}: SUMMARY unit from slot {slot.pool}:{slot.index}")
             sb = (oob.lba >> 10) & 0x3FF
             group = oob.lba & 0x3FF
@@ -623,6 +706,10 @@ class NandModel:
                 self.failed_erase_sbs[sb] = (cycle, set(self.erase_round.get(sb, ())))
         if op.op == FOP_PROGRAM and completion.kind == FCK_DONE and not completion.fail:
             self._count_program(op, current)
+            for mslot, frame in (op.map_frames or {}).items():
+                state = self._frame(mslot)
+                if state["frame"] == frame and state["done"] is None:
+                    state["done"] = cycle
         if op.op == FOP_ERASE and not completion.fail and current:
             self._count_erase(op)
         if final:

@@ -3,7 +3,7 @@
 import pytest
 
 from model.encodings import (FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_PROGRAM, FOP_READ,
-                             FOP_ZERO, L2P_MAPPED, OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY,
+                             FOP_SLOT_READ, FOP_ZERO, L2P_MAPPED, OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY,
                              POOL_HOST, POOL_META, TEST_GEOMETRY, BufferSlot, Descriptor, Oob,
                              l2p_entry, summary_header, summary_word)
 from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, PROGRAM_DRAIN_CYCLES,
@@ -454,3 +454,83 @@ def test_read_of_a_failed_page_fails_its_units_and_is_recorded():
     assert beat.fail == 0b0011
     assert len(harness.nand.failed_page_reads) == 1
     assert harness.nand.counts["read_fails"] == 0
+
+
+def slot_read(harness, dest, source):
+    number = harness.new_id()
+    slots = [BufferSlot(POOL_META, dest * 4), BufferSlot(POOL_META, source * 4)]
+    harness.issue([Descriptor(FOP_SLOT_READ, number, 1, 0, 0, 0, 0, 0, 0,
+                              slots + [BufferSlot(0, 0)] * 2, [Oob(0, 0)] * 4)])
+    return number
+
+
+def test_slot_read_answers_from_the_buffer_without_a_die():
+    harness = Harness(Timing(0.001))
+    entries = [l2p_entry(L2P_MAPPED, 40 + index) for index in range(1024)]
+    harness.nand.metadata_frame(10, map_page(entries))
+    harness.erase(0, 0)
+    harness.erase(0, 1)
+    number = slot_read(harness, 3, 10)
+
+    # The answer comes ahead of the busy die's erases
+    items = []
+    while harness.nand.peek() is not None and len(items) < 2:
+        items.append(harness.nand.delivered(harness.cycle))
+    assert items[0][0] == "min" and items[0][1] == 3 and items[0][2] == map_page(entries)
+    assert items[1][0] == "fcomp"
+    assert (items[1][1].id, items[1][1].kind, items[1][1].last, items[1][1].fail) == \
+        (number, FCK_READ, 1, 0)
+    assert harness.slots.meta[3][0] == harness.slots.meta[10][0]
+    assert harness.nand.counts["slot_reads"] == 1
+    assert harness.nand.counts["map_reads"] == 0
+    assert all(busy == 0 for busy in harness.nand.die_time().values())
+
+
+def test_slot_read_of_an_empty_slot_fails():
+    harness = Harness()
+    with pytest.raises(NandViolation, match="holds no page"):
+        slot_read(harness, 0, 12)
+
+
+def test_slot_read_of_a_page_streamed_before_reset_fails():
+    harness = Harness()
+    harness.nand.metadata_frame(9, map_page([0] * 1024))
+    harness.nand.reset()
+    with pytest.raises(NandViolation, match="before the last reset"):
+        slot_read(harness, 0, 9)
+
+
+@pytest.mark.parametrize("dest, source", [(8, 9), (0, 3), (0, 16)])
+def test_slot_read_between_slots_of_the_wrong_use_fails(dest, source):
+    harness = Harness()
+    harness.nand.metadata_frame(source, map_page([0] * 1024))
+    with pytest.raises(NandViolation, match="not a map page slot"):
+        slot_read(harness, dest, source)
+
+
+def test_slot_read_with_an_address_fails():
+    harness = Harness()
+    harness.nand.metadata_frame(9, map_page([0] * 1024))
+    slots = [BufferSlot(POOL_META, 0), BufferSlot(POOL_META, 36)] + [BufferSlot(0, 0)] * 2
+    with pytest.raises(NandViolation, match="SLOT_READ with an address"):
+        harness.issue([Descriptor(FOP_SLOT_READ, 7, 1, 1, 0, 0, 0, 0, 0, slots,
+                                  [Oob(0, 0)] * 4)])
+
+
+def test_slot_page_done_follows_the_program_of_the_current_frame():
+    harness = Harness()
+    harness.erase(1, 0)
+    harness.drain()
+    harness.nand.metadata_frame(8, map_page([0] * 1024))
+    units = [(BufferSlot(POOL_META, 32), Oob(OOB_MAP, 2))]
+    units += [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 7
+    harness.program(1, 0, 0, units)
+    assert harness.nand.slot_page_done(8) is None
+    harness.drain()
+    assert harness.nand.slot_page_done(8) is not None
+
+    # A slot read after the done still finds the page, and a new frame starts afresh
+    slot_read(harness, 1, 8)
+    assert harness.drain()[0][1] == 1
+    harness.nand.metadata_frame(8, map_page([0] * 1024))
+    assert harness.nand.slot_page_done(8) is None

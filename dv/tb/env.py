@@ -16,7 +16,7 @@ from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT,
                              REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
                              counter_address)
 from model.encodings import (FCK_DONE, FOP_PROGRAM, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
-                             MSLOT_PAD, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META,
+                             MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META, SUMMARY_MSLOTS,
                              STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
                              Descriptor, HostCommand, HostResponse)
 from model.nand_model import NandModel, Timing
@@ -678,7 +678,7 @@ class CflEnv:
         if MSLOT_WBT_BASE <= dest < MSLOT_SUMMARY_BASE:
             expected = self.geometry.seg_entries // 4
             self.writeback_frames += 1
-        elif MSLOT_SUMMARY_BASE <= dest < MSLOT_PAD:
+        elif dest in SUMMARY_MSLOTS:
             expected = 256
             self.summary_frames += 1
         else:
@@ -692,7 +692,7 @@ class CflEnv:
                         slot.pool == POOL_META and slot.index // 4 == dest
                         for beat in program.beats for slot in beat.slots):
                 self.fail(f"metadata slot {dest} rewritten before {program.name()} took it")
-        self.slots.meta_frame(dest, beats)
+        self.nand.metadata_frame(dest, beats)
 
     def _next_drive(self):
         rng = self.rng
@@ -849,7 +849,7 @@ class CflEnv:
             "READ_FAILS": counts["read_fails"],
             "UNKNOWN_COMPLETIONS": self.unknown_completions,
             "STALE_DROPS": self.stale_drops,
-            "MAP_READS": counts["map_reads"],
+            "MAP_READS": (counts["map_reads"], counts["map_reads"] + counts["slot_reads"]),
             "RETIRED": len(self.nand.retired_sbs()),
         })
         programmed_pages = counts["map"] // self.geometry.map_page_units
