@@ -58,6 +58,27 @@ def read_write_registers(map_page_units):
     }
 
 
+def open_streams(geometry):
+    """Streams with an open superblock each: host, GC, map and, if present, cold."""
+    return 4 if geometry.cold_stream_en else 3
+
+
+def is_read_only(geometry, usable, gc_reserve):
+    """Whether the block is read-only with usable superblocks left."""
+    data_units = geometry.data_units_per_sb
+    needed = geometry.user_lbas + geometry.segments * geometry.map_page_units + \
+        (gc_reserve + open_streams(geometry) + 1) * data_units
+    return usable * data_units < needed
+
+
+def read_only_retirements(geometry, gc_reserve):
+    """Retired superblocks at which the block turns read-only."""
+    retired = 0
+    while not is_read_only(geometry, geometry.superblocks - retired, gc_reserve):
+        retired += 1
+    return retired
+
+
 READ_ONLY_REGISTERS = [REG_ID, REG_GEOMETRY, REG_STATUS, REG_POOL, REG_EPOCH, REG_GENERATION]
 WRITE_ONLY_REGISTERS = [REG_CTRL] + [REG_KEY0 + 4 * index for index in range(8)] + [REG_KEY_NONCE]
 

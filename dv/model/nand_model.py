@@ -113,6 +113,7 @@ class NandModel:
         self.fail_read_units = set()
         self.corrupt_read_units = set()
         self.summaries = {}
+        self.map_pages = {}
         self.frames = {}
         self.durable = {}
         self.erase_progress = {}
@@ -739,6 +740,9 @@ class NandModel:
                                                            beat.page, unit), self.cycle))
                 elif oob.kind == OOB_MAP:
                     self.counts["map"] += 1
+                    newest = self.map_pages.get(oob.lba)
+                    if newest is None or newest[0] <= beat.seq:
+                        self.map_pages[oob.lba] = (beat.seq, beat.sb)
                 elif oob.kind == OOB_SUMMARY:
                     self.counts["summary"] += 1
                 else:
@@ -791,6 +795,13 @@ class NandModel:
                 total[op.kind_name] += max(0, min(self.cycle, op.done_at) - op.started)
         return total
 
+    def map_page_counts(self):
+        """Directory entries per superblock: the newest programmed page of every segment."""
+        counts = [0] * self.geometry.superblocks
+        for _, sb in self.map_pages.values():
+            counts[sb] += 1
+        return counts
+
     def is_durable(self, content):
         return content in self.durable
 
@@ -808,6 +819,7 @@ class NandModel:
         self.failed_page_reads = []
         self.late_programs = []
         self.content_log = {}
+        self.map_pages = {}
         self.erase_progress = {}
         self.seqs_issued = set()
         self.die_last_seq = [0] * self.geometry.dies

@@ -2,11 +2,13 @@
 
 import pytest
 
-from model.cfl_model import COUNTERS, FtlModel, ModelError
+from model.cfl_model import (COUNTERS, REG_GC_LOW, REG_GC_RESERVE, REG_GC_START, REG_GC_STOP,
+                             FtlModel, ModelError, is_read_only, open_streams,
+                             read_only_retirements, read_write_registers)
 from model.encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_ILLEGAL,
                              HOP_READ, HOP_UNMAP, HOP_WRITE, ST_INVALID, ST_MEDIA_ERROR, ST_OK,
                              ST_READ_ONLY, ST_ROTATE_KEY,
-                             HostCommand)
+                             TEST_GEOMETRY, Geometry, HostCommand)
 from model.slots import ZERO, data_signature
 
 
@@ -184,3 +186,28 @@ def test_two_refused_writes_restore_the_last_accepted_data():
     assert model.expected_read(9) == first.writes[0]
     assert 9 not in model.uncertain
     assert model.counters["HOST_WRITE_UNITS"] == 1
+
+
+def test_register_reset_values_follow_map_page_units():
+    test = read_write_registers(1)
+    assert [test[address][0] for address in (REG_GC_RESERVE, REG_GC_LOW, REG_GC_START,
+                                             REG_GC_STOP)] == [3, 5, 6, 8]
+    full = read_write_registers(4)
+    assert [full[address][0] for address in (REG_GC_RESERVE, REG_GC_LOW, REG_GC_START,
+                                             REG_GC_STOP)] == [6, 11, 12, 14]
+
+
+def test_read_only_counts_four_open_streams():
+    # 56 x 511 is below 24,576 + 24 + (3 + 4 + 1) x 511, and 57 x 511 is not
+    assert open_streams(TEST_GEOMETRY) == 4
+    assert not is_read_only(TEST_GEOMETRY, 57, 3)
+    assert is_read_only(TEST_GEOMETRY, 56, 3)
+    assert read_only_retirements(TEST_GEOMETRY, 3) == 8
+
+
+def test_read_only_without_the_cold_stream():
+    geometry = Geometry(cold_stream_en=0)
+    assert open_streams(geometry) == 3
+    assert not is_read_only(geometry, 56, 3)
+    assert is_read_only(geometry, 55, 3)
+    assert read_only_retirements(geometry, 3) == 9

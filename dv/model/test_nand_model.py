@@ -534,3 +534,27 @@ def test_slot_page_done_follows_the_program_of_the_current_frame():
     assert harness.drain()[0][1] == 1
     harness.nand.metadata_frame(8, map_page([0] * 1024))
     assert harness.nand.slot_page_done(8) is None
+
+
+def test_map_page_counts_follow_the_newest_program_of_each_segment():
+    harness = Harness()
+    harness.erase(1, 0)
+    harness.erase(1, 1)
+    harness.drain()
+    pads = [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 7
+    for page, sb in ((0, 0), (1, 0), (0, 1)):
+        harness.nand.metadata_frame(8, map_page([0] * 1024))
+        harness.program(1, sb, page, [(BufferSlot(POOL_META, 32), Oob(OOB_MAP, 5))] + pads)
+        harness.drain()
+    harness.nand.metadata_frame(9, map_page([0] * 1024))
+    harness.program(1, 0, 2, [(BufferSlot(POOL_META, 36), Oob(OOB_MAP, 6))] + pads)
+    harness.drain()
+    counts = harness.nand.map_page_counts()
+    assert counts[0] == 1 and counts[1] == 1 and sum(counts) == 2
+
+    # A failed program moves nothing
+    harness.nand.fail_next_program(die=1)
+    harness.nand.metadata_frame(9, map_page([0] * 1024))
+    harness.program(1, 1, 1, [(BufferSlot(POOL_META, 36), Oob(OOB_MAP, 6))] + pads)
+    harness.drain()
+    assert harness.nand.map_page_counts()[:2] == [1, 1]

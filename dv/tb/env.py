@@ -14,13 +14,15 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT, REG_GC_LOW, REG_GC_RESERVE,
                              REG_GC_START, REG_GC_STOP, REG_GEOMETRY, REG_ID, REG_POOL,
                              REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
-                             counter_address)
-from model.encodings import (FCK_DONE, FOP_PROGRAM, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
+                             counter_address, open_streams)
+from model.encodings import (FCK_DONE, FOP_PROGRAM, FOP_READ, FOP_ZERO, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
                              MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META, SUMMARY_MSLOTS,
                              STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
                              Descriptor, HostCommand, HostResponse)
 from model.nand_model import NandModel, Timing
 from model.slots import HostSlotAllocator, SlotStore, data_signature, describe
+
+from . import probes
 
 CLOCK_PERIOD_PS = 2778
 
@@ -852,6 +854,8 @@ class CflEnv:
             "MAP_READS": (counts["map_reads"], counts["map_reads"] + counts["slot_reads"]),
             "RETIRED": len(self.nand.retired_sbs()),
         })
+        # The register table leaves open whether a slot read counts as a map read, so
+        # either count passes
         programmed_pages = counts["map"] // self.geometry.map_page_units
         expected["MAP_WRITEBACKS"] = (programmed_pages, self.writeback_frames)
 
@@ -870,7 +874,7 @@ class CflEnv:
         high = counts["victim_erases"] + walked + len(self.nand.failed_erase_sbs)
         if pool is not None:
             free, retired = pool
-            streams = 3 if self.geometry.cold_stream_en else 2
+            streams = open_streams(self.geometry)
             in_use = self.geometry.superblocks - free - retired
             high += max(0, written - in_use + streams)
         else:
@@ -935,7 +939,7 @@ class CflEnv:
         free, retired = await self.read_pool()
         retired_sbs = self.nand.retired_sbs()
         written = len(self.nand.programmed_sbs - retired_sbs)
-        streams = 3 if self.geometry.cold_stream_en else 2
+        streams = open_streams(self.geometry)
         retired_expected = len(retired_sbs)
         usable = self.geometry.superblocks - retired_expected
         low = usable - written - streams
@@ -1011,6 +1015,84 @@ class CflEnv:
         except Exception as error:
             self.log.info("no diagnosis: %s", error)
         self.diagnosed.set()
+
+    async def check_superblock_counts(self, map_loss=False):
+        """Compare both counts of every superblock with the L2P and directory seen at the ports.
+
+        Every user LBA is read back, and the PPA of each read descriptor counts for its
+        superblock. The newest programmed page of each segment counts as its directory
+        entry. With map_loss a valid count may exceed the L2P's, by the leftover counts
+        that LOST entries leave until their superblock is collected.
+        """
+        await self.quiesce()
+        valid, pages = probes.superblock_counts(self.dut, self.geometry.superblocks)
+        lbas_of_slot = {}
+        located = {}
+        strays = []
+
+        def record(op):
+            if op.op == FOP_ZERO:
+                return
+            if op.op != FOP_READ:
+                strays.append(op.name())
+                return
+            for beat in op.beats:
+                for unit in range(4):
+                    slot = beat.slots[unit]
+                    if not beat.unit_mask >> unit & 1:
+                        continue
+                    lba = lbas_of_slot.get(slot.index) if slot.pool == POOL_HOST else None
+                    if lba is None:
+                        strays.append(op.name())
+                        continue
+                    place = (beat.sb, beat.page, beat.die, beat.plane, unit)
+                    if located.setdefault(lba, place) != place:
+                        self.fail(f"LBA {lba} read at {place} and at {located[lba]}")
+
+        self.nand.on_descriptor.append(record)
+        try:
+            user = self.geometry.user_lbas
+            self.log.info("reading back all %d LBAs to count the L2P entries of each "
+                          "superblock", user)
+            pending = []
+            for lba in range(0, user, 256):
+                length = min(256, user - lba)
+                command = await self.submit(HOP_READ, lba, length, note="count readback")
+                for index in range(length):
+                    lbas_of_slot[(command.cmd.slot + index) % 4096] = lba + index
+                pending.append(command)
+            for command in pending:
+                await command.wait()
+            self.check()
+            await self.quiesce()
+        finally:
+            self.nand.on_descriptor.remove(record)
+        if strays:
+            self.fail(f"{len(strays)} descriptors other than the read-back left while the "
+                      f"counts were taken, first {strays[0]}")
+
+        expected_valid = [0] * self.geometry.superblocks
+        for sb, _, _, _, _ in located.values():
+            expected_valid[sb] += 1
+        expected_pages = self.nand.map_page_counts()
+        mismatches = []
+        leftover = 0
+        for sb in range(self.geometry.superblocks):
+            if map_loss and valid[sb] > expected_valid[sb]:
+                leftover += valid[sb] - expected_valid[sb]
+            elif valid[sb] != expected_valid[sb]:
+                mismatches.append(f"sb {sb} valid count {valid[sb]}, L2P entries "
+                                  f"{expected_valid[sb]}")
+            if pages[sb] != expected_pages[sb]:
+                mismatches.append(f"sb {sb} map page count {pages[sb]}, directory entries "
+                                  f"{expected_pages[sb]}")
+        self.log.info("superblock counts: %d L2P entries and %d directory entries over %d "
+                      "superblocks, %d leftover under map loss, %d mismatches", len(located),
+                      sum(expected_pages), self.geometry.superblocks, leftover,
+                      len(mismatches))
+        if mismatches:
+            self.fail(f"{len(mismatches)} superblock counts differ from the map: "
+                      + "; ".join(mismatches[:8]))
 
     async def verify_all(self, lbas=None):
         """Read back LBAs in runs of 256 and compare them with the model."""
