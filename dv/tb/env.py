@@ -15,7 +15,7 @@ from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT,
                              REG_GC_START, REG_GC_STOP, REG_GEOMETRY, REG_ID, REG_POOL,
                              REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
                              counter_address, open_streams)
-from model.encodings import (FCK_DONE, FOP_PROGRAM, FOP_READ, FOP_ZERO, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
+from model.encodings import (FCK_DONE, FOP_PROGRAM, FOP_READ, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
                              MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META, SUMMARY_MSLOTS,
                              STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
                              Descriptor, HostCommand, HostResponse)
@@ -1030,16 +1030,17 @@ class CflEnv:
         located = {}
         strays = []
 
+        # Map reads, slot reads and erases ahead may go on, but nothing that moves data
         def record(op):
-            if op.op == FOP_ZERO:
-                return
-            if op.op != FOP_READ:
+            if op.op == FOP_PROGRAM:
                 strays.append(op.name())
+            if op.op != FOP_READ:
                 return
             for beat in op.beats:
                 for unit in range(4):
                     slot = beat.slots[unit]
-                    if not beat.unit_mask >> unit & 1:
+                    if not beat.unit_mask >> unit & 1 or slot.pool == POOL_META and \
+                            slot.index // 4 < MSLOT_WBT_BASE:
                         continue
                     lba = lbas_of_slot.get(slot.index) if slot.pool == POOL_HOST else None
                     if lba is None:
