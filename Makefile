@@ -182,3 +182,11 @@ mutants:
 
 mutants-ci:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Write amplification and pool level of the drive model at a geometry with the
+# product's map ratios, outside CI
+.PHONY: drive-model
+DRIVE_MODEL_ARGS ?=
+drive-model:
+	@echo "== drive model at the ratio geometry"
+	cd dv && $(PYTHON) -u -m model.drive_model --ratio $(DRIVE_MODEL_ARGS)

@@ -6,15 +6,16 @@ import random
 import sys
 import time
 from collections import OrderedDict, deque
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
-from .encodings import TEST_GEOMETRY
+from .encodings import BEATS_PER_UNIT, TEST_GEOMETRY, UNITS_PER_PAGE, Geometry
 from .nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, READ_MULTI_CYCLES, READ_SINGLE_CYCLES,
                          TRANSFER_CYCLES_PER_PLANE)
 
-# Streams
-HOST, GC, COLD = range(3)
-STREAM_NAMES = ["host", "gc", "cold"]
+# Streams, in the order they take superblocks from the pool
+HOST, GC, COLD, MAP = range(4)
+STREAM_NAMES = ["host", "gc", "cold", "map"]
+TAKE_ORDER = (GC, MAP, COLD, HOST)
 
 # Kinds of placed units
 K_HOST, K_RELOC, K_MAP, K_SUMMARY, K_PAD = range(5)
@@ -29,9 +30,8 @@ BUCKETS = ["read", "read", "read", "program", "erase"]
 # Superblock states
 SB_FREE, SB_OPEN, SB_FULL, SB_CLOSED, SB_VICTIM, SB_RETIRED = range(6)
 
-# Victim phases
-PH_SUMMARY, PH_RELOCATE, PH_DRAIN = range(3)
-
+GROUP_UNITS = 1024
+MAX_FORCES = 4
 UNMAPPED = -1
 
 # A run stops once it has programmed this many units at this write amplification
@@ -41,11 +41,15 @@ RUNAWAY_WA = 20
 
 @dataclass
 class Settings:
-    """Register values and fixed sizes that steer placement and GC."""
+    """Register values and fixed sizes that steer placement and GC.
 
-    gc_start: int = 4
-    gc_stop: int = 6
-    gc_reserve: int = 2
+    Thresholds left at None take their reset values, which follow the map page size.
+    """
+
+    gc_start: int = None
+    gc_stop: int = None
+    gc_reserve: int = None
+    gc_low: int = None
     wl_limit: int = 64
     wl_interval: int = 8
     aging_limit: int = 8
@@ -55,16 +59,24 @@ class Settings:
     writeback_entries: int = 8
     host_units_per_cycle: int = 1
 
-    # Choices the specification leaves open: the order in which a victim's liveness
-    # checks visit segments ("ascending" or "first_seen" in the summary), and whether
-    # relocation CASes reach the map in program order ("program") or grouped by
-    # segment once the victim's last program is done ("segment")
+    # The order in which a victim's liveness checks visit the segments of a summary group
+    # ("ascending", or "first_seen" in the summary), which the specification leaves open
     segment_order: str = "ascending"
-    cas_order: str = "program"
+
+    def resolved(self, map_page_units):
+        reserve = 2 + map_page_units if self.gc_reserve is None else self.gc_reserve
+        low = reserve + 1 + map_page_units if self.gc_low is None else self.gc_low
+        return replace(self, gc_reserve=reserve, gc_low=low,
+                       gc_start=low + 1 if self.gc_start is None else self.gc_start,
+                       gc_stop=low + 3 if self.gc_stop is None else self.gc_stop)
 
 
 class ModelStall(AssertionError):
     """The model ran out of events with work left, which the block must never do."""
+
+
+class ModelError(AssertionError):
+    """A rule of the policy was broken inside the model."""
 
 
 class DieGroup:
@@ -113,17 +125,46 @@ class Stream:
         self.backlog = deque()
 
 
+class Writeback:
+    """A map page between its copy out of the cache and its program done."""
+
+    __slots__ = ("segment", "forced", "group", "placed")
+
+    def __init__(self, segment, forced):
+        self.segment = segment
+        self.forced = forced
+        self.group = None
+        self.placed = False
+
+
+class SummaryGroup:
+    """One summary group of a victim, from its summary read to its commits."""
+
+    def __init__(self, index):
+        self.index = index
+        self.checked = False
+        self.relocations = []
+        self.unprogrammed = 0
+        self.committed = False
+        self.order = []
+        self.live = []
+
+
 class Victim:
-    def __init__(self, sb, greedy, valid):
+    def __init__(self, sb, greedy, value, groups):
         self.sb = sb
         self.greedy = greedy
-        self.valid_at_choice = valid
-        self.phase = PH_SUMMARY
-        self.live = deque()
-        self.reads_out = 0
+        self.value = value
+        self.groups = [SummaryGroup(index) for index in range(groups)]
+        self.next_group = 0
+        self.reading_summary = False
         self.unplaced = 0
-        self.pending = 0
-        self.cas_segments = {}
+        self.reads_out = 0
+        self.forces = 0
+        self.forces_unplaced = 0
+        self.checking = None
+        self.checks = deque()
+        self.paused = False
 
 
 def write_target_workload(geometry=TEST_GEOMETRY, seed=1):
@@ -148,21 +189,25 @@ class DriveModel:
     """Where every unit goes, what GC moves and what the map cache writes back.
 
     Time is in clock cycles. Flash operations take the flash model's times multiplied by
-    scale (zero gives zero latency), and the block itself is taken to add no latency
-    apart from accepting at most host_units_per_cycle host units a cycle.
+    scale (zero gives zero latency), erases also by erase_factor, and the block itself is
+    taken to add no latency apart from accepting at most host_units_per_cycle host units
+    a cycle.
     """
 
-    def __init__(self, geometry=TEST_GEOMETRY, settings=None, scale=0.0):
+    def __init__(self, geometry=TEST_GEOMETRY, settings=None, scale=0.0, erase_factor=1.0):
         self.geometry = geometry
-        self.settings = settings or Settings()
-        self.scale = scale
         g = geometry
+        self.map_units = g.map_page_units
+        self.settings = (settings or Settings()).resolved(self.map_units)
+        self.scale = scale
+        self.erase_factor = erase_factor
         self.units_per_sb = g.units_per_sb
         self.group_units = g.units_per_die_group
         self.summary_offsets = [offset for offset in range(g.units_per_sb)
                                 if g.is_summary_offset(offset)]
         self.data_units = g.units_per_sb - len(self.summary_offsets)
         self.is_summary = [g.is_summary_offset(offset) for offset in range(g.units_per_sb)]
+        self.group_count = len(self.summary_offsets)
 
         # Map and superblocks
         self.l2p = [UNMAPPED] * g.user_lbas
@@ -170,11 +215,12 @@ class DriveModel:
         sbs = g.superblocks
         self.state = [SB_FREE] * sbs
         self.valid = [0] * sbs
+        self.map_pages = [0] * sbs
         self.unsettled = [0] * sbs
         self.erase_count = [0] * sbs
         self.erased = [False] * sbs
         self.erasing = [0] * sbs
-        self.contents = [[None] * g.units_per_sb for _ in range(sbs)]
+        self.contents = [None] * sbs
         self.pool = deque(range(sbs))
         self.max_erase_count = 0
 
@@ -187,10 +233,12 @@ class DriveModel:
         self.host_queue = deque()
         self.credit = 0
 
-        # Map cache
+        # Map cache, in recency order with the least recent first
         self.cache = OrderedDict()
         self.writebacks = {}
         self.deferred_writebacks = deque()
+        self.deferred = {}
+        self.gc_references = False
 
         # GC
         self.gc_active = False
@@ -200,7 +248,7 @@ class DriveModel:
         self.read_queue = deque()
 
         # Flash and events
-        self.streams = [Stream(index) for index in range(3)]
+        self.streams = [Stream(index) for index in range(len(STREAM_NAMES))]
         self.dies = [Die(index) for index in range(g.dies)]
         self.groups = {}
         self.now = 0
@@ -213,14 +261,20 @@ class DriveModel:
         self.host_limit = 0
         self.host_pending = False
         self.host_blocked = False
+        self.host_starved = False
 
         # Results
         self.programmed = [0] * len(KIND_NAMES)
         self.host_written = 0
         self.counters = {"victims": 0, "wl_victims": 0, "relocations": 0, "cas_fails": 0,
-                         "map_reads": 0, "writebacks": 0, "erases": 0, "pad_requests": 0,
+                         "map_reads": 0, "slot_reads": 0, "writebacks": 0, "forced": 0,
+                         "gc_writebacks": 0, "erases": 0, "pad_requests": 0,
                          "cache_misses": 0, "cache_refs": 0, "summary_reads": 0,
-                         "gc_reads": 0}
+                         "gc_reads": 0, "host_sb_waits": 0, "released_units": 0,
+                         "gc_written_units": 0, "cache_overruns": 0}
+        self.pool_low = len(self.pool)
+        self.pool_samples = []
+        self.runaway = True
         self.window_start = None
         self.pad_reasons = {}
         self._ensure_erase_ahead()
@@ -234,9 +288,11 @@ class DriveModel:
         self.event_serial += 1
         heapq.heappush(self.events, (self.now + delay, self.event_serial, action, args))
 
-    def set_scale(self, scale):
+    def set_scale(self, scale, erase_factor=None):
         """Change the flash times for operations issued from now on."""
         self.scale = scale
+        if erase_factor is not None:
+            self.erase_factor = erase_factor
 
     # Host side
 
@@ -262,7 +318,7 @@ class DriveModel:
 
             # A runaway write amplification means GC can no longer keep up
             programmed = sum(self.programmed) - start_programmed
-            if programmed > RUNAWAY_UNITS and \
+            if self.runaway and programmed > RUNAWAY_UNITS and \
                     programmed > RUNAWAY_WA * max(1, self.host_written - start_host):
                 raise ModelStall(f"cycle {self.now}: {programmed} units programmed for "
                                  f"{self.host_written - start_host} host units, write "
@@ -345,8 +401,7 @@ class DriveModel:
 
     def _drop(self, old):
         if old >= 0:
-            sb = old // self.units_per_sb
-            self.valid[sb] -= 1
+            self.valid[old // self.units_per_sb] -= 1
 
     def _free_entry(self, entry):
         self.entry_freed[entry] = True
@@ -357,14 +412,21 @@ class DriveModel:
             self.host_blocked = False
             self._host_wake()
 
+    def value(self, sb):
+        """V of a superblock: its valid count plus a map page's units per directory entry."""
+        return self.valid[sb] + self.map_units * self.map_pages[sb]
+
     def _host_held(self):
-        victim = self.victim
-        return (victim is not None and victim.greedy and self.credit > 0
-                and self._gc_has_work())
+        if not self._gc_has_work():
+            return False
+        return self.credit > 0 or len(self.pool) <= self.settings.gc_low
 
     def _gc_has_work(self):
         victim = self.victim
-        return victim is not None and (victim.phase == PH_SUMMARY or victim.unplaced > 0)
+        if victim is None:
+            return False
+        return victim.next_group < len(victim.groups) or victim.reading_summary or \
+            victim.unplaced > 0 or victim.forces_unplaced > 0 or victim.reads_out > 0
 
     def _place_host(self):
         # Placing can open a superblock, which can start GC and come back here
@@ -374,7 +436,12 @@ class DriveModel:
         while self.host_queue and not self._host_held():
             entry = self.host_queue[0]
             if not self._place(HOST, K_HOST, self.entry_lba[entry], entry):
+                if not self.host_starved:
+                    self.host_starved = True
+                    if len(self.pool) <= self.settings.gc_reserve:
+                        self.counters["host_sb_waits"] += 1
                 break
+            self.host_starved = False
             self.host_queue.popleft()
         self.placing_host = False
 
@@ -384,17 +451,20 @@ class DriveModel:
         settings = self.settings
         if not self.pool or not self.erased[self.pool[0]]:
             return False
-        if stream == HOST:
-            if len(self.pool) <= settings.gc_reserve:
-                return False
-            if self.streams[GC].backlog or self.streams[COLD].backlog:
-                return False
-        elif stream == COLD and self.streams[GC].backlog:
+        if stream == HOST and len(self.pool) <= settings.gc_reserve:
             return False
+        for other in TAKE_ORDER:
+            if other == stream:
+                break
+            if self.streams[other].backlog:
+                return False
         sb = self.pool.popleft()
+        self.pool_low = min(self.pool_low, len(self.pool))
+        self.pool_samples.append(len(self.pool))
         self.state[sb] = SB_OPEN
         self.erased[sb] = False
         self.valid[sb] = 0
+        self.map_pages[sb] = 0
         self.unsettled[sb] = 0
         self.contents[sb] = [None] * self.units_per_sb
         target = self.streams[stream]
@@ -412,10 +482,28 @@ class DriveModel:
         self._put(stream, kind, key, extra)
         return True
 
+    def _place_map_page(self, writeback):
+        """Place a whole map page in the map stream, padding up to a plane page that holds
+        no summary offset when a page fills a plane page."""
+        stream = self.streams[MAP]
+        units = self.map_units
+        while True:
+            if stream.sb is None and not self._take_sb(MAP):
+                return False
+            point = stream.point
+            if units == 1 or (point % UNITS_PER_PAGE == 0 and not any(
+                    self.is_summary[point + unit] for unit in range(units))):
+                break
+            self._put(stream, K_PAD, 0, None)
+        for _ in range(units):
+            self._put(stream, K_MAP, writeback.segment, writeback)
+        writeback.placed = True
+        return True
+
     def _put(self, stream, kind, key, extra):
         sb = stream.sb
         offset = stream.point
-        page, die, plane, unit = self.geometry.location(offset)
+        page, die, _, _ = self.geometry.location(offset)
         group = stream.group
         if group is None or group.sb != sb or group.page != page or group.die != die:
             group = DieGroup(sb, page, die, stream.index)
@@ -426,15 +514,18 @@ class DriveModel:
         self.unsettled[sb] += 1
         stream.point += 1
         if kind == K_MAP:
-            self.writebacks[key] = group
+            extra.group = group
 
-        # Pacing credit
+        # Pacing credit: relocations and forced map pages pay, everything else costs
         victim = self.victim
+        relocation = kind == K_RELOC or (kind == K_MAP and extra.forced)
         if victim is not None and victim.greedy:
-            if kind == K_RELOC:
-                self.credit -= self.data_units - victim.valid_at_choice
+            if relocation:
+                self.credit -= self.data_units - victim.value
             else:
-                self.credit += victim.valid_at_choice
+                self.credit += victim.value
+        if victim is not None and (relocation or stream.index in (GC, COLD)):
+            self.counters["gc_written_units"] += 1
 
         # The summary goes in as soon as the data before it is placed
         if stream.point < self.units_per_sb and self.is_summary[stream.point]:
@@ -464,23 +555,35 @@ class DriveModel:
         stream = self.streams[stream_index]
         while stream.backlog:
             kind, key, extra = stream.backlog[0]
-            if not self._place(stream_index, kind, key, extra):
+            if kind == K_MAP:
+                if not self._place_map_page(extra):
+                    return False
+            elif not self._place(stream_index, kind, key, extra):
                 return False
             stream.backlog.popleft()
-            if kind == K_RELOC:
-                self._relocation_placed(extra)
+            self._placed(kind, extra)
         return True
 
     def _place_or_backlog(self, stream_index, kind, key, extra):
         stream = self.streams[stream_index]
-        if stream.backlog or not self._place(stream_index, kind, key, extra):
-            stream.backlog.append((kind, key, extra))
-            return False
-        return True
+        if not stream.backlog:
+            placed = self._place_map_page(extra) if kind == K_MAP else \
+                self._place(stream_index, kind, key, extra)
+            if placed:
+                self._placed(kind, extra)
+                return True
+        stream.backlog.append((kind, key, extra))
+        return False
+
+    def _placed(self, kind, extra):
+        if kind == K_RELOC:
+            self._relocation_placed()
+        elif kind == K_MAP and extra.forced:
+            self._force_placed()
 
     def _retry_placement(self):
-        self._drain_backlog(GC)
-        self._drain_backlog(COLD)
+        for stream in TAKE_ORDER[:-1]:
+            self._drain_backlog(stream)
         self._place_host()
 
     # Flash dies
@@ -539,7 +642,7 @@ class DriveModel:
     def _program_taken(self, op):
         group = op.kind
         group.taken = True
-        for kind, _, extra, _ in group.units:
+        for kind, _, _, _ in group.units:
             if kind == K_RELOC:
                 self.gc_slots_free += 1
         if self.read_queue:
@@ -550,17 +653,19 @@ class DriveModel:
         group.done = True
         del self.groups[(group.sb, group.page, group.die)]
         sb = group.sb
+        seen = set()
         for kind, key, extra, location in group.units:
             self.programmed[kind] += 1
             if kind == K_HOST:
                 self._commit_cas(key, extra, location)
             elif kind == K_RELOC:
-                self._gc_cas(key, extra, location)
-            elif kind == K_MAP:
-                self._writeback_done(key, location)
+                self._relocation_programmed(key, extra, location)
+            elif kind == K_MAP and extra not in seen:
+                seen.add(extra)
+                self._writeback_done(extra, location)
             self.unsettled[sb] -= 1
         self._maybe_close(sb)
-        self._check_victim()
+        self._advance_victim()
         self._retry_placement()
 
     def _maybe_close(self, sb):
@@ -578,25 +683,28 @@ class DriveModel:
             self._reference(segment, dirty=False)
         self._free_entry(entry)
 
-    def _gc_cas(self, lba, old, location):
-        segment = lba // self.geometry.seg_entries
-        victim = self.victim
-        if self.l2p[lba] == old:
-            self.l2p[lba] = location
-            self.valid[old // self.units_per_sb] -= 1
-            self.valid[location // self.units_per_sb] += 1
-            self.counters["relocations"] += 1
-            dirty = True
-        else:
-            self.counters["cas_fails"] += 1
-            dirty = False
-        if self.settings.cas_order == "segment":
-            victim.cas_segments[segment] = victim.cas_segments.get(segment, False) or dirty
-        else:
-            self._reference(segment, dirty=dirty)
-        victim.pending -= 1
-
     # Map cache
+
+    def _choose_slot(self):
+        """Evict the least recent segment that may leave, writing it back if dirty.
+
+        A segment whose writeback is in flight stays while it is dirty again or was copied
+        by a force, because a segment has at most one writeback in flight.
+        """
+        cache = self.cache
+        while len(cache) >= self.settings.cache_slots:
+            for segment, dirty in cache.items():
+                writeback = self._writeback_of(segment)
+                if writeback is None or not (dirty or writeback.forced):
+                    break
+            else:
+                # The map pipeline would stall here until a writeback is done. The model
+                # lets the cache run over by a slot instead and counts it.
+                self.counters["cache_overruns"] += 1
+                return
+            del cache[segment]
+            if dirty:
+                self._writeback(segment, forced=False)
 
     def _reference(self, segment, dirty):
         """One map pipeline request for a segment: LRU update, miss, eviction, writeback."""
@@ -608,18 +716,19 @@ class DriveModel:
                 cache[segment] = True
             return
         self.counters["cache_misses"] += 1
-
-        # A miss to a segment whose writeback is in flight pads its die group and waits
-        group = self.writebacks.get(segment)
-        if group is not None:
-            self._pad(group, "miss on writeback")
-        if len(cache) >= self.settings.cache_slots:
-            evicted, evicted_dirty = cache.popitem(last=False)
-            if evicted_dirty:
-                self._writeback(evicted)
-        if self.directory[segment] is not None:
-            self._map_read(self.directory[segment])
+        self._choose_slot()
+        self._fill(segment)
         cache[segment] = dirty
+
+    def _writeback_of(self, segment):
+        return self.writebacks.get(segment) or self.deferred.get(segment)
+
+    def _fill(self, segment):
+        """Load a segment: from its writeback's slot while that is in flight, else from flash."""
+        if self._writeback_of(segment) is not None:
+            self.counters["slot_reads"] += 1
+        elif self.directory[segment] is not None:
+            self._map_read(self.directory[segment])
 
     def _force(self, segment):
         """Forced writeback of a live map page: copy the segment, loading it if needed.
@@ -629,43 +738,53 @@ class DriveModel:
         cache = self.cache
         if segment not in cache:
             self.counters["cache_misses"] += 1
-            if len(cache) >= self.settings.cache_slots:
-                evicted, evicted_dirty = cache.popitem(last=False)
-                if evicted_dirty:
-                    self._writeback(evicted)
-            self._map_read(self.directory[segment])
+            self._choose_slot()
+            self._fill(segment)
             cache[segment] = False
             cache.move_to_end(segment, last=False)
         cache[segment] = False
-        self._writeback(segment)
+        self.counters["forced"] += 1
+        self._writeback(segment, forced=True)
 
-    def _writeback(self, segment):
-        """Stream out a dirty segment and place it, or hold it while the table is full.
+    def _writeback(self, segment, forced):
+        """Stream out a segment and place it, or hold it while the table is full.
 
         The map pipeline stalls while the table is full, so the model places the page
         once an entry frees and pads each placed writeback's die group only once.
         """
         self.counters["writebacks"] += 1
+        if self.gc_references and not forced:
+            self.counters["gc_writebacks"] += 1
+        writeback = Writeback(segment, forced)
+        if forced:
+            self.victim.forces_unplaced += 1
+            self.victim.forces += 1
         if len(self.writebacks) >= self.settings.writeback_entries:
-            for group in list(self.writebacks.values()):
-                self._pad(group, "writeback table full")
-            self.deferred_writebacks.append(segment)
+            for other in list(self.writebacks.values()):
+                self._pad(other.group, "writeback table full")
+            self.deferred_writebacks.append(writeback)
+            self.deferred[segment] = writeback
             return
-        self.writebacks[segment] = None
-        self._place_or_backlog(GC, K_MAP, segment, None)
+        self.writebacks[segment] = writeback
+        self._place_or_backlog(MAP, K_MAP, segment, writeback)
 
-    def _writeback_done(self, segment, location):
+    def _writeback_done(self, writeback, location):
+        segment = writeback.segment
         old = self.directory[segment]
         if old is not None:
-            self.valid[old // self.units_per_sb] -= 1
+            self.map_pages[old // self.units_per_sb] -= 1
         self.directory[segment] = location
-        self.valid[location // self.units_per_sb] += 1
-        self.writebacks.pop(segment, None)
+        self.map_pages[location // self.units_per_sb] += 1
+        if self.writebacks.get(segment) is writeback:
+            del self.writebacks[segment]
+        if writeback.forced:
+            self.victim.forces -= 1
         while self.deferred_writebacks and \
                 len(self.writebacks) < self.settings.writeback_entries:
             waiting = self.deferred_writebacks.popleft()
-            self.writebacks[waiting] = None
-            self._place_or_backlog(GC, K_MAP, waiting, None)
+            del self.deferred[waiting.segment]
+            self.writebacks[waiting.segment] = waiting
+            self._place_or_backlog(MAP, K_MAP, waiting.segment, waiting)
 
     def _map_read(self, location):
         self.counters["map_reads"] += 1
@@ -679,9 +798,9 @@ class DriveModel:
         for sb in list(self.pool)[:2]:
             if not self.erased[sb] and not self.erasing[sb]:
                 self.erasing[sb] = self.geometry.dies
+                cycles = int(round(ERASE_CYCLES * self.scale * self.erase_factor))
                 for die in range(self.geometry.dies):
-                    self._enqueue(Op(C_ERASE, die, self.cycles(ERASE_CYCLES),
-                                     on_done=self._erase_done, kind=sb))
+                    self._enqueue(Op(C_ERASE, die, cycles, on_done=self._erase_done, kind=sb))
 
     def _erase_done(self, op):
         sb = op.kind
@@ -714,17 +833,16 @@ class DriveModel:
             return
         victim_sb = None
         greedy = True
-        if self.greedy_since_wl >= settings.wl_interval and len(self.pool) > settings.gc_reserve:
+        if self.greedy_since_wl >= settings.wl_interval and len(self.pool) > settings.gc_low:
             coldest = min(closed, key=lambda sb: (self.erase_count[sb], sb))
             if self.max_erase_count - self.erase_count[coldest] > settings.wl_limit:
                 victim_sb = coldest
                 greedy = False
         if victim_sb is None:
-            victim_sb = min(closed, key=lambda sb: (self.valid[sb], sb))
+            victim_sb = min(closed, key=lambda sb: (self.value(sb), sb))
         self.state[victim_sb] = SB_VICTIM
-        victim = Victim(victim_sb, greedy, self.valid[victim_sb])
-        if greedy:
-            self.credit = 0
+        victim = Victim(victim_sb, greedy, self.value(victim_sb), self.group_count)
+        self.credit = 0
         self.victim = victim
         self.counters["victims"] += 1
         if greedy:
@@ -732,10 +850,21 @@ class DriveModel:
         else:
             self.greedy_since_wl = 0
             self.counters["wl_victims"] += 1
+        self._next_summary()
 
-        # Read the summary, one unit, from the die that holds it
+    def _next_summary(self):
+        """Read the next group's summary while the pending table has room for its group."""
+        victim = self.victim
+        if victim is None or victim.reading_summary or victim.next_group >= len(victim.groups):
+            return
+        open_groups = sum(1 for group in victim.groups[:victim.next_group]
+                          if not group.committed)
+        if open_groups >= 2:
+            return
+        victim.reading_summary = True
         self.counters["summary_reads"] += 1
-        _, die, _, _ = self.geometry.location(self.summary_offsets[-1])
+        offset = self.summary_offsets[victim.next_group]
+        _, die, _, _ = self.geometry.location(offset)
         op = Op(C_GC_READ, die, self.cycles(READ_SINGLE_CYCLES), on_done=self._summary_read,
                 kind=victim)
 
@@ -744,13 +873,17 @@ class DriveModel:
         self._issue(self.dies[die])
 
     def _summary_read(self, op):
-        """Check every listed unit, segment by segment, and queue reads of the live ones."""
+        """Link a group's units by segment and start its liveness checks."""
         victim = op.kind
+        group = victim.groups[victim.next_group]
+        victim.next_group += 1
         sb = victim.sb
-        base = sb * self.units_per_sb
         seg_entries = self.geometry.seg_entries
+        first = group.index * GROUP_UNITS
+        last = min(first + GROUP_UNITS, self.units_per_sb)
         by_segment = {}
-        for offset, content in enumerate(self.contents[sb]):
+        for offset in range(first, last):
+            content = self.contents[sb][offset]
             if content is None:
                 continue
             kind, key = content
@@ -758,21 +891,59 @@ class DriveModel:
                 by_segment.setdefault(key // seg_entries, []).append(offset)
             elif kind == K_MAP:
                 by_segment.setdefault(key, []).append(offset)
-        live = []
         order = sorted(by_segment) if self.settings.segment_order == "ascending" \
             else list(by_segment)
-        for segment in order:
-            for offset in by_segment[segment]:
-                kind, key = self.contents[sb][offset]
-                if kind == K_MAP:
-                    if self.directory[key] == base + offset and key not in self.writebacks \
-                            and key not in self.deferred_writebacks:
-                        self._force(key)
-                    continue
+        group.order = order
+        victim.checks = deque((segment, offset) for segment in order
+                              for offset in by_segment[segment])
+        victim.checking = group
+        self._run_checks(victim)
+
+    def _resume_checks(self, victim):
+        victim.paused = False
+        if self.victim is victim:
+            self._run_checks(victim)
+
+    def _run_checks(self, victim):
+        """Check units in linked order, holding while the forces in flight are at their limit."""
+        group = victim.checking
+        if group is None:
+            return
+        base = victim.sb * self.units_per_sb
+        checks = victim.checks
+        self.gc_references = True
+        while checks:
+            segment, offset = checks[0]
+            kind, key = self.contents[victim.sb][offset]
+            if kind == K_MAP:
+                if self.directory[key] == base + offset and self._writeback_of(key) is None:
+                    if not self._force_room(victim):
+                        break
+
+                    # The copy streams out before the next check goes on
+                    self._force(key)
+                    checks.popleft()
+                    victim.paused = True
+                    self.gc_references = False
+                    self._at(self.map_units * BEATS_PER_UNIT, self._resume_checks, victim)
+                    return
+            else:
                 self._reference(segment, dirty=False)
                 if self.l2p[key] == base + offset:
-                    live.append(offset)
-        live.sort()
+                    group.live.append(offset)
+            checks.popleft()
+        self.gc_references = False
+        if checks:
+            if len(self.writebacks) >= self.settings.writeback_entries:
+                for writeback in list(self.writebacks.values()):
+                    self._pad(writeback.group, "writeback table full")
+            self._advance_victim()
+            return
+        victim.checking = None
+        victim.reading_summary = False
+        live = sorted(group.live)
+        group.unprogrammed = len(live)
+        group.checked = True
 
         # One read per die group with live units, both planes together
         reads = {}
@@ -780,16 +951,15 @@ class DriveModel:
             page, die, _, _ = self.geometry.location(offset)
             reads.setdefault((page, die), []).append(offset)
         for (page, die), offsets in sorted(reads.items()):
-            self.read_queue.append((victim, die, offsets))
-        victim.unplaced = len(live)
-        victim.phase = PH_RELOCATE if live else PH_DRAIN
+            self.read_queue.append((victim, group, die, offsets))
+        victim.unplaced += len(live)
         self._issue_gc_reads()
-        self._check_victim()
+        self._advance_victim()
         self._place_host()
 
     def _issue_gc_reads(self):
         while self.read_queue:
-            victim, die, offsets = self.read_queue[0]
+            victim, group, die, offsets = self.read_queue[0]
             if len(offsets) > self.gc_slots_free:
                 return
             self.read_queue.popleft()
@@ -799,50 +969,118 @@ class DriveModel:
             planes = {self.geometry.location(offset)[2] for offset in offsets}
             base = READ_MULTI_CYCLES if len(planes) > 1 else READ_SINGLE_CYCLES
             self._enqueue(Op(C_GC_READ, die, self.cycles(base), on_done=self._gc_read_done,
-                             kind=(victim, offsets)))
+                             kind=(victim, group, offsets)))
 
     def _gc_read_done(self, op):
-        victim, offsets = op.kind
+        victim, group, offsets = op.kind
         victim.reads_out -= 1
         stream = COLD if not victim.greedy and self.geometry.cold_stream_en else GC
         base = victim.sb * self.units_per_sb
         for offset in offsets:
             _, lba = self.contents[victim.sb][offset]
-            victim.pending += 1
-            if self._place_or_backlog(stream, K_RELOC, lba, base + offset):
-                self._relocation_placed(base + offset)
+            self._place_or_backlog(stream, K_RELOC, lba, (group, base + offset))
+        self._advance_victim()
         self._place_host()
 
-    def _relocation_placed(self, old):
-        victim = self.victim
-        victim.unplaced -= 1
-        if victim.unplaced == 0 and victim.phase == PH_RELOCATE:
-            victim.phase = PH_DRAIN
+    def _relocation_placed(self):
+        self.victim.unplaced -= 1
 
-            # Nothing else may fill the last die group soon, so pad it
-            for stream in (self.streams[GC], self.streams[COLD]):
-                group = stream.group
-                if group is not None and not group.queued and any(
-                        kind == K_RELOC for kind, _, _, _ in group.units):
-                    self._pad(group, "victim drained")
-            self._place_host()
+    def _force_placed(self):
+        self.victim.forces_unplaced -= 1
 
-    def _check_victim(self):
+    def _relocation_programmed(self, lba, extra, location):
+        group, old = extra
+        group.relocations.append((lba, old, location))
+        group.unprogrammed -= 1
+
+    def _commit_group(self, group):
+        """Issue a group's relocation CASes in the reverse of its segment-linked order."""
+        seg_entries = self.geometry.seg_entries
+        by_segment = {}
+        for lba, old, new in group.relocations:
+            by_segment.setdefault(lba // seg_entries, []).append((lba, old, new))
+        self.gc_references = True
+        for segment in reversed(group.order):
+            for lba, old, new in by_segment.get(segment, ()):
+                if self.l2p[lba] == old:
+                    self.l2p[lba] = new
+                    self.valid[old // self.units_per_sb] -= 1
+                    self.valid[new // self.units_per_sb] += 1
+                    self.counters["relocations"] += 1
+                    self._reference(segment, dirty=True)
+                else:
+                    self.counters["cas_fails"] += 1
+                    self._reference(segment, dirty=False)
+        self.gc_references = False
+        group.committed = True
+
+    def _advance_victim(self):
+        """Commit finished groups, read the next summary, pad what the victim waits on and
+        release the victim once nothing of it is left."""
         victim = self.victim
-        # A live map page of the victim leaves only when its writeback is done, so pad it
-        if victim is None or victim.phase != PH_DRAIN or victim.pending:
+        if victim is None:
             return
-        for segment in sorted(victim.cas_segments):
-            self._reference(segment, dirty=victim.cas_segments.pop(segment))
+        if victim.checking is not None and not victim.paused and self._force_room(victim):
+            self._run_checks(victim)
+            return
+        for group in victim.groups[:victim.next_group]:
+            if group.checked and not group.committed and group.unprogrammed == 0:
+                self._commit_group(group)
+        self._next_summary()
+
+        # Once nothing of the victim is being read or handed over, it waits only on
+        # programs, so pad its open die groups
+        handing = victim.reads_out or victim.reading_summary or self._victim_backlog()
+        if victim.paused:
+            return
+        waiting = any(group.checked and not group.committed for group in victim.groups)
+        if not handing and (waiting and not self.read_queue or self._slots_wait_on_open()):
+            for index in (GC, COLD):
+                group = self.streams[index].group
+                if group is not None and any(kind == K_RELOC for kind, _, _, _ in group.units):
+                    self._pad(group, "victim waits on relocations")
+        if victim.forces and not victim.forces_unplaced and victim.checking is None:
+            group = self.streams[MAP].group
+            if group is not None and any(kind == K_MAP and extra.forced
+                                         for kind, _, extra, _ in group.units):
+                self._pad(group, "forced map page")
+        if handing or waiting or self.read_queue or victim.unplaced or victim.forces or \
+                victim.next_group < len(victim.groups):
+            return
+
+        # A live map page whose eviction writeback is in flight moves with it
+        low = victim.sb * self.units_per_sb
+        if self.map_pages[victim.sb]:
+            for writeback in list(self.writebacks.values()):
+                location = self.directory[writeback.segment]
+                if location is not None and low <= location < low + self.units_per_sb:
+                    self._pad(writeback.group, "victim map page")
+            return
         if self.valid[victim.sb]:
-            low = victim.sb * self.units_per_sb
-            for segment, group in list(self.writebacks.items()):
-                location = self.directory[segment]
-                if group is not None and location is not None and \
-                        low <= location < low + self.units_per_sb:
-                    self._pad(group, "victim map page")
-            return
+            raise ModelError(f"victim {victim.sb} keeps {self.valid[victim.sb]} valid units "
+                             f"after its last commit")
+        self._release(victim)
+
+    def _slots_wait_on_open(self):
+        """The next GC read needs slots that programs already queued will not free."""
+        if not self.read_queue:
+            return False
+        coming = sum(1 for group in self.groups.values() if group.queued and not group.taken
+                     for kind, _, _, _ in group.units if kind == K_RELOC)
+        return len(self.read_queue[0][3]) > self.gc_slots_free + coming
+
+    def _force_room(self, victim):
+        """A force may go: fewer than the limit unplaced and a writeback table entry free."""
+        return victim.forces_unplaced < MAX_FORCES and \
+            len(self.writebacks) < self.settings.writeback_entries
+
+    def _victim_backlog(self):
+        return any(kind == K_RELOC for index in (GC, COLD)
+                   for kind, _, _ in self.streams[index].backlog)
+
+    def _release(self, victim):
         sb = victim.sb
+        self.counters["released_units"] += self.data_units
         self.state[sb] = SB_FREE
         self.pool.append(sb)
         self.victim = None
@@ -864,14 +1102,14 @@ class DriveModel:
 
     def start_window(self):
         self.window_start = (self.now, list(self.programmed), self.host_written,
-                             self._busy(), dict(self.counters))
+                             self._busy(), dict(self.counters), len(self.pool_samples))
 
     def window(self):
         """Figures since start_window (or since reset if it was never called)."""
-        start_time, start_programmed, start_host, start_busy, start_counters = \
+        start_time, start_programmed, start_host, start_busy, start_counters, start_samples = \
             self.window_start or (0, [0] * len(KIND_NAMES), 0,
                                   [{"program": 0, "read": 0, "erase": 0} for _ in self.dies],
-                                  dict.fromkeys(self.counters, 0))
+                                  dict.fromkeys(self.counters, 0), 0)
         programmed = [now - before for now, before in zip(self.programmed, start_programmed)]
         elapsed = max(1, self.now - start_time)
         busy = {}
@@ -882,6 +1120,7 @@ class DriveModel:
         split = {bucket: value / total for bucket, value in busy.items()}
         split["idle"] = max(0.0, 1 - sum(split.values()))
         host = programmed[K_HOST]
+        samples = self.pool_samples[start_samples:] or [len(self.pool)]
         return {
             "cycles": elapsed,
             "host_units": host,
@@ -892,6 +1131,8 @@ class DriveModel:
             "counters": {name: self.counters[name] - start_counters[name]
                          for name in self.counters},
             "pool": len(self.pool),
+            "pool_min": min(samples),
+            "pool_mean": sum(samples) / len(samples),
         }
 
     def program_bandwidth(self):
@@ -905,8 +1146,8 @@ class DriveModel:
                             f"backlog={len(s.backlog)}" for s in self.streams)
         victim = self.victim
         text = "none" if victim is None else \
-            f"sb {victim.sb} phase {victim.phase} unplaced {victim.unplaced} " \
-            f"pending {victim.pending} reads {victim.reads_out}"
+            f"sb {victim.sb} group {victim.next_group} unplaced {victim.unplaced} " \
+            f"forces {victim.forces} reads {victim.reads_out}"
         return (f"pool {len(self.pool)}, gc {'on' if self.gc_active else 'off'}, victim "
                 f"{text}, credit {self.credit}, host queue {len(self.host_queue)}, write "
                 f"buffer {self.head - self.tail}, {streams}")
@@ -914,17 +1155,20 @@ class DriveModel:
     # Consistency
 
     def check(self):
-        """Recount every valid count from the map and the directory."""
+        """Recount both counts of every superblock from the map and the directory."""
         counts = [0] * self.geometry.superblocks
+        pages = [0] * self.geometry.superblocks
         for location in self.l2p:
             if location >= 0:
                 counts[location // self.units_per_sb] += 1
         for location in self.directory:
             if location is not None:
-                counts[location // self.units_per_sb] += 1
-        for sb, (counted, kept) in enumerate(zip(counts, self.valid)):
-            if counted != kept:
-                raise AssertionError(f"superblock {sb}: valid count {kept}, map holds {counted}")
+                pages[location // self.units_per_sb] += 1
+        for sb in range(self.geometry.superblocks):
+            if counts[sb] != self.valid[sb] or pages[sb] != self.map_pages[sb]:
+                raise AssertionError(f"superblock {sb}: valid count {self.valid[sb]} and "
+                                     f"{self.map_pages[sb]} map pages, map holds {counts[sb]} "
+                                     f"and {pages[sb]}")
         for lba, location in enumerate(self.l2p):
             if location >= 0:
                 sb, offset = divmod(location, self.units_per_sb)
@@ -933,13 +1177,23 @@ class DriveModel:
                                          f"holds {self.contents[sb][offset]}")
 
 
+def erase_factor_for(geometry):
+    """Erase time factor that gives an erase the die time per programmed page of a
+    full-size block."""
+    return geometry.pages / FULL_PAGES
+
+
 def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale=1 / 1000,
-                         settle_units=500, settings=None, geometry=TEST_GEOMETRY, log=None):
+                         settle_units=500, settings=None, geometry=TEST_GEOMETRY, log=None,
+                         erase_factor=None):
     """Run the write-target workload and return the measured window's figures.
 
     Both fills and warmup_units random writes run at zero latency. Then the flash times
-    take scale, settle_units more writes let the queues fill, and the window follows.
+    take scale, erases also erase_factor, settle_units more writes let the queues fill,
+    and the window follows.
     """
+    if erase_factor is None:
+        erase_factor = erase_factor_for(geometry)
     model = DriveModel(geometry, settings, scale=0.0)
     workload = write_target_workload(geometry, seed)
     started = time.time()
@@ -952,7 +1206,7 @@ def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale
     if log:
         log(f"warm-up done: {model.host_written} host units, "
             f"{model.counters['victims']} victims, pool {len(model.pool)}")
-    model.set_scale(scale)
+    model.set_scale(scale, erase_factor)
     model.run(workload, settle_units)
     model.start_window()
     model.run(workload, steady_units)
@@ -960,6 +1214,67 @@ def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale
     result = model.window()
     result["bandwidth"] = model.program_bandwidth()
     result["run_seconds"] = time.time() - started
+    return result
+
+
+# Full-size figures the ratio geometry keeps
+FULL_PAGES = 1152
+
+
+def ratio_geometry():
+    """A geometry with the product's map ratios at a size the model runs in minutes.
+
+    It keeps 16 cached segments, 4-unit map pages and summary groups of 1,023 units. A
+    group's LBAs fall in about 991 of its 16,384 segments, against 1,007 of 32,768 at full
+    size, so nearly every check and commit of a group misses the cache as in the product.
+    Segments hold 32 entries, so the live map pages take 12.5% of user space where the
+    product's take 0.1%, and the superblock count adds their room back: the spare left
+    after the live map pages, four open streams and GC_STOP free superblocks is 10.0% of
+    user space, against the product's 10.3%.
+    """
+    return Geometry(dies=8, planes=4, pages=32, superblocks=175, user_lbas=16384 * 32,
+                    seg_entries=32, segments=16384, map_page_units=4,
+                    host_map_en=1, cold_stream_en=1)
+
+
+def random_workload(geometry, seed):
+    """A sequential fill in 256-unit writes, then uniform random 4 KiB writes."""
+    rng = random.Random(seed)
+    lbas = geometry.user_lbas
+    for lba in range(0, lbas, 256):
+        yield lba, min(256, lbas - lba), 0
+    while True:
+        yield rng.randrange(lbas), 1, 1
+
+
+def run_ratio_model(seed=1, drive_writes=3.0, window_writes=1.0, settings=None, log=print):
+    """Random writes at the ratio geometry at zero latency; returns the window's figures."""
+    geometry = ratio_geometry()
+    model = DriveModel(geometry, settings, scale=0.0)
+    model.runaway = False
+    workload = random_workload(geometry, seed)
+    started = time.time()
+    model.run(workload, 10 ** 9, stop_phase=1)
+    log(f"sequential fill done: {model.host_written} host units, pool {len(model.pool)}")
+    warmup = int(drive_writes * geometry.user_lbas)
+    step = geometry.user_lbas // 16
+    done = 0
+    while done < warmup:
+        model.run(workload, min(step, warmup - done))
+        done += min(step, warmup - done)
+        log(f"{done} random writes: {model.counters['victims']} victims, pool "
+            f"{len(model.pool)}, lowest {model.pool_low}, {time.time() - started:.0f} s")
+    waits_before = model.counters["host_sb_waits"]
+    model.start_window()
+    model.run(workload, int(window_writes * geometry.user_lbas))
+    model.check()
+    result = model.window()
+    result["run_seconds"] = time.time() - started
+    result["geometry"] = geometry
+    result["settings"] = model.settings
+    result["data_units"] = model.data_units
+    result["pool_lowest_ever"] = model.pool_low
+    result["host_sb_waits_before"] = waits_before
     return result
 
 
@@ -974,13 +1289,59 @@ def format_result(result):
         ratio = result["host_per_cycle"] / (result["bandwidth"] / result["wa"])
         lines.append(f"host throughput {result['host_per_cycle']:.3e} units a cycle, "
                      f"{ratio:.1%} of program bandwidth divided by write amplification")
+    if "pool_min" in result:
+        lines.append(f"free pool at each superblock taken: lowest {result['pool_min']}, "
+                     f"mean {result['pool_mean']:.2f}")
+    return "\n".join(lines)
+
+
+def format_ratio_result(result):
+    geometry = result["geometry"]
+    settings = result["settings"]
+    counters = result["counters"]
+    victims = max(1, counters["victims"])
+    written = counters["gc_written_units"] + geometry.map_page_units * counters["gc_writebacks"]
+    lines = [
+        f"geometry: {geometry.dies} dies x {geometry.planes} planes, {geometry.pages} pages, "
+        f"{geometry.superblocks} superblocks of {result['data_units']} data units, "
+        f"{geometry.user_lbas} LBAs, {geometry.segments} segments of {geometry.seg_entries} "
+        f"entries, {geometry.map_page_units}-unit map pages, {settings.cache_slots} cached",
+        f"registers: GC_RESERVE {settings.gc_reserve}, GC_LOW {settings.gc_low}, GC_START "
+        f"{settings.gc_start}, GC_STOP {settings.gc_stop}, WL_LIMIT {settings.wl_limit}, "
+        f"WL_INTERVAL {settings.wl_interval}",
+        f"window: {result['host_units']} host units, {counters['victims']} victims "
+        f"({counters['wl_victims']} wear leveling)",
+        "programmed " + ", ".join(f"{name} {count}"
+                                   for name, count in result["programmed"].items()),
+        f"write amplification {result['wa']:.3f}",
+        f"free pool at each superblock taken: lowest {result['pool_min']}, mean "
+        f"{result['pool_mean']:.2f} (lowest over the whole run {result['pool_lowest_ever']})",
+        f"per victim: {counters['released_units'] / victims:.0f} units freed, "
+        f"{written / victims:.0f} written (relocations, forced map pages, GC stream pads and "
+        f"summaries {counters['gc_written_units'] / victims:.0f}, map pages its checks and "
+        f"commits evicted {geometry.map_page_units * counters['gc_writebacks'] / victims:.0f})",
+        f"map: {counters['writebacks']} writebacks, {counters['map_reads']} map reads, "
+        f"{counters['slot_reads']} slot reads, {counters['forced']} forced",
+        f"host waited for a free superblock: "
+        f"{'yes' if counters['host_sb_waits'] or result['host_sb_waits_before'] else 'no'} "
+        f"({result['host_sb_waits_before']} times before the window, "
+        f"{counters['host_sb_waits']} in it)",
+        f"model run time {result['run_seconds']:.0f} s",
+    ]
     return "\n".join(lines)
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Predict the write amplification of the "
-                                                 "write-target workload.")
+                                                 "write-target workload, or of random writes "
+                                                 "at a geometry with the product's ratios.")
+    parser.add_argument("--ratio", action="store_true",
+                        help="run the geometry with the product's map ratios")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--drive-writes", type=float, default=3.0,
+                        help="random writes before the window, in drive fills (--ratio)")
+    parser.add_argument("--window-writes", type=float, default=1.0,
+                        help="random writes in the window, in drive fills (--ratio)")
     parser.add_argument("--steady", type=int, default=20_000,
                         help="measured random 4 KiB writes after the warm-up")
     parser.add_argument("--warmup", type=int, default=30_000,
@@ -991,10 +1352,14 @@ def main(argv=None):
                         help="common factor on every flash time in the measured phase")
     parser.add_argument("--segment-order", choices=["ascending", "first_seen"],
                         default="ascending")
-    parser.add_argument("--cas-order", choices=["program", "segment"], default="program")
     args = parser.parse_args(argv)
-    settings = Settings(segment_order=args.segment_order, cas_order=args.cas_order)
+    settings = Settings(segment_order=args.segment_order)
     try:
+        if args.ratio:
+            result = run_ratio_model(args.seed, args.drive_writes, args.window_writes,
+                                     settings, log=lambda text: print(text, flush=True))
+            print(format_ratio_result(result))
+            return 0
         result = predict_write_target(args.seed, args.steady, args.warmup, args.scale,
                                       args.settle, settings,
                                       log=lambda text: print(text, flush=True))

@@ -5,9 +5,11 @@ import random
 
 import pytest
 
-from model.drive_model import (COLD, GC, HOST, K_HOST, K_MAP, K_RELOC, K_SUMMARY, SB_CLOSED,
-                               SB_FREE, SB_VICTIM, DriveModel, ModelStall, Settings,
-                               predict_write_target, write_target_workload)
+from model.drive_model import (COLD, GC, HOST, K_HOST, K_MAP, K_PAD, K_RELOC, K_SUMMARY, MAP,
+                               SB_CLOSED, SB_FREE, SB_VICTIM, DriveModel, ModelStall, Settings,
+                               SummaryGroup, Writeback, erase_factor_for, predict_write_target,
+                               ratio_geometry, write_target_workload)
+from model.encodings import Geometry
 
 
 def sequential(lbas, length=1, phase=0):
@@ -63,9 +65,9 @@ def test_host_stream_keeps_off_the_reserve():
     model = DriveModel(settings=settings)
     units = 62 * model.data_units
     workload = itertools.chain(sequential(24576, 256), sequential(24576, 256))
-    with pytest.raises(ModelStall, match="pool 2"):
+    with pytest.raises(ModelStall, match="pool 3"):
         model.run(workload, units)
-    assert len(model.pool) == settings.gc_reserve
+    assert len(model.pool) == model.settings.gc_reserve == 3
     assert model.streams[HOST].sb is None
 
 
@@ -81,22 +83,32 @@ def test_lru_evicts_the_least_recent_and_writes_back_dirty_slots():
     model._reference(17, dirty=False)
     assert 2 not in model.cache
     assert model.counters["writebacks"] == 1
-    stream = model.streams[GC]
-    assert stream.sb is not None
+    stream = model.streams[MAP]
+    assert stream.sb is not None and model.streams[GC].sb is None
     assert model.contents[stream.sb][0] == (K_MAP, 2)
     assert list(model.cache)[-3:] == [0, 16, 17]
 
 
-def test_miss_on_a_segment_in_writeback_pads_its_die_group():
+def test_miss_on_a_segment_in_writeback_fills_by_slot_read_without_a_pad():
     model = DriveModel()
     model.drain()
     for segment in range(17):
         model._reference(segment, dirty=True)
-    group = model.writebacks[0]
+    group = model.writebacks[0].group
     assert not group.queued
-    model._reference(0, dirty=False)
-    assert group.queued
-    assert model.pad_reasons["miss on writeback"] == model.group_units - 1
+    reads = model.counters["map_reads"]
+    model._reference(0, dirty=True)
+    assert not group.queued
+    assert model.counters["slot_reads"] == 1 and model.counters["map_reads"] == reads
+    assert model.pad_reasons == {}
+
+    # The segment is dirty again with its writeback in flight, so it stays though least
+    # recent
+    for segment in range(2, 17):
+        model._reference(segment, dirty=False)
+    assert next(iter(model.cache)) == 0
+    model._reference(17, dirty=False)
+    assert 0 in model.cache and 2 not in model.cache
 
 
 def closed_superblocks(model, valid):
@@ -161,10 +173,11 @@ def test_relocation_cas_fails_after_a_host_overwrite():
     location = model.l2p[5]
     assert location >= 0
     model._host_write(5)
-    victim = type("V", (), {"pending": 1, "cas_segments": {}})()
-    model.victim = victim
-    model._gc_cas(5, location, 40 * model.units_per_sb)
-    assert model.counters["cas_fails"] == 1
+    group = SummaryGroup(0)
+    group.order = [0]
+    group.relocations = [(5, location, 40 * model.units_per_sb)]
+    model._commit_group(group)
+    assert model.counters["cas_fails"] == 1 and model.counters["relocations"] == 0
     assert model.l2p[5] != 40 * model.units_per_sb
 
 
@@ -187,7 +200,7 @@ def test_zero_latency_steady_state_without_map_misses():
 
 
 def test_write_target_prediction_is_repeatable():
-    settings = Settings(cas_order="segment")
+    settings = Settings()
     first = predict_write_target(seed=4, steady_units=1_500, warmup_units=3_000,
                                  settle_units=200, settings=settings)
     second = predict_write_target(seed=4, steady_units=1_500, warmup_units=3_000,
@@ -211,3 +224,101 @@ def test_cold_stream_takes_wear_leveling_moves():
     assert model.max_erase_count >= 2
     assert model.counters["wl_victims"] > 0
     assert model.streams[COLD].sb is not None
+
+
+def test_thresholds_take_their_reset_values():
+    assert DriveModel().settings.gc_reserve == 3
+    settings = DriveModel(ratio_geometry()).settings
+    assert (settings.gc_reserve, settings.gc_low, settings.gc_start, settings.gc_stop) == \
+        (6, 11, 12, 14)
+    assert erase_factor_for(Geometry()) == 32 / 1152
+
+
+def test_value_counts_map_pages_and_a_writeback_moves_them():
+    model = DriveModel(ratio_geometry())
+    model.drain()
+    writeback = Writeback(7, forced=False)
+    model.writebacks[7] = writeback
+    assert model._place_map_page(writeback)
+    group = writeback.group
+    location = group.units[0][3]
+    model._writeback_done(writeback, location)
+    sb = location // model.units_per_sb
+    assert model.map_pages[sb] == 1 and model.valid[sb] == 0
+    assert model.value(sb) == 4
+    model.directory[7] = location
+    model.check()
+
+
+def test_map_page_fills_a_plane_page_without_a_summary_offset():
+    model = DriveModel(ratio_geometry())
+    model.drain()
+    stream = model.streams[MAP]
+    model._place(MAP, K_PAD, 0, None)
+    writeback = Writeback(3, forced=False)
+    assert model._place_map_page(writeback)
+    sb = stream.sb
+    assert [model.contents[sb][offset][0] for offset in range(8)] == \
+        [K_PAD] * 4 + [K_MAP] * 4
+
+    # The plane page at offsets 1,020 to 1,023 holds the group's summary
+    stream.point = 1019
+    assert model._place_map_page(Writeback(4, forced=False))
+    assert model.contents[sb][1019][0] == K_PAD
+    assert [model.contents[sb][offset][0] for offset in range(1020, 1028)] == \
+        [K_PAD] * 3 + [K_SUMMARY] + [K_MAP] * 4
+
+
+def test_pool_term_holds_the_host_while_gc_has_work():
+    model = DriveModel()
+    model.drain()
+    closed_superblocks(model, {30: 311})
+    model._choose_victim()
+    model.credit = -1000
+    while len(model.pool) > model.settings.gc_low:
+        model.pool.pop()
+    assert model._gc_has_work() and model._host_held()
+    model.pool.append(62)
+    assert not model._host_held()
+
+
+def test_forced_map_pages_pay_off_the_credit():
+    model = DriveModel()
+    model.drain()
+    closed_superblocks(model, {30: 311})
+    model._choose_victim()
+    model._place_map_page(Writeback(5, forced=False))
+    assert model.credit == 311
+    model._place_map_page(Writeback(6, forced=True))
+    assert model.credit == 311 - (model.data_units - 311)
+
+
+def test_wear_leveling_waits_for_the_pool_above_gc_low():
+    settings = Settings(wl_limit=0, wl_interval=0)
+    model = DriveModel(settings=settings)
+    closed_superblocks(model, {20: 10, 21: 500})
+    model.erase_count[21] = 0
+    model.erase_count[20] = 3
+    model.max_erase_count = 3
+    while len(model.pool) > model.settings.gc_low:
+        model.pool.pop()
+    model._choose_victim()
+    assert model.victim.sb == 20 and model.victim.greedy
+    model.victim = None
+    model.state[20] = SB_CLOSED
+    model.pool.append(60)
+    model._choose_victim()
+    assert model.victim.sb == 21 and not model.victim.greedy
+
+
+def test_commits_run_in_the_reverse_of_the_linked_order():
+    model = DriveModel()
+    model.drain()
+    seen = []
+    model._reference = lambda segment, dirty: seen.append(segment)
+    group = SummaryGroup(0)
+    group.order = [2, 9, 4]
+    group.relocations = [(2 * 1024, 1, 2), (4 * 1024 + 3, 3, 4), (9 * 1024 + 1, 5, 6),
+                         (4 * 1024 + 8, 7, 8)]
+    model._commit_group(group)
+    assert seen == [4, 4, 9, 2]
