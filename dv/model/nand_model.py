@@ -34,12 +34,21 @@ SUMMARY_READ_SLOTS = (20, 21)
 
 @dataclass
 class Timing:
-    """Array times scaled by one common factor; a factor of zero gives zero latency."""
+    """Array times scaled by one common factor; a factor of zero gives zero latency.
+
+    erase_factor scales the block erase time further, for example by pages per block over
+    the datasheet's 1,152, so that an erase costs the die time per programmed page that
+    it costs at full size.
+    """
 
     scale: float = 0.0
+    erase_factor: float = 1.0
 
     def cycles(self, base):
         return int(round(base * self.scale))
+
+    def erase_cycles(self):
+        return int(round(ERASE_CYCLES * self.scale * self.erase_factor))
 
     @property
     def zero_latency(self):
@@ -437,7 +446,7 @@ class NandModel:
             base = READ_SINGLE_CYCLES if len(op.beats) == 1 else READ_MULTI_CYCLES
             op.done_at = self.cycle + timing.cycles(base)
         else:
-            op.done_at = self.cycle + timing.cycles(ERASE_CYCLES)
+            op.done_at = self.cycle + timing.erase_cycles()
 
     def _program_taken(self, op):
         current = op.epoch == self.epoch

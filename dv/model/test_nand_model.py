@@ -558,3 +558,17 @@ def test_map_page_counts_follow_the_newest_program_of_each_segment():
     harness.program(1, 1, 1, [(BufferSlot(POOL_META, 36), Oob(OOB_MAP, 6))] + pads)
     harness.drain()
     assert harness.nand.map_page_counts()[:2] == [1, 1]
+
+
+def test_erase_factor_scales_erases_only():
+    timing = Timing(0.01, erase_factor=32 / 1152)
+    assert timing.erase_cycles() == round(ERASE_CYCLES * 0.01 * 32 / 1152) == 1500
+    assert timing.cycles(PROGRAM_CYCLES) == 6840
+    harness = Harness(timing)
+    harness.erase(0, 0)
+    harness.cycle = 1499
+    harness.nand.tick(harness.cycle)
+    assert harness.nand.peek() is None
+    harness.cycle = 1500
+    harness.nand.tick(harness.cycle)
+    assert completions(harness.drain())[0][1] == FCK_DONE

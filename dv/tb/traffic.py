@@ -3,8 +3,9 @@
 import zlib
 
 import cocotb
+from cocotb.triggers import Timer
 
-from model.encodings import HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE
+from model.encodings import FOP_PROGRAM, HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, POOL_HOST
 
 # Keep the host data path tests' writes, overwrites included, below the point where GC
 # starts at its reset thresholds, so that they stay short
@@ -83,3 +84,56 @@ async def random_traffic(env, commands, mix=None, lba_low=0, lba_high=None, hot=
         await command.wait()
     env.check()
     return written
+
+
+class ReserveWatch:
+    """Fails if the host stream waits for a free superblock while the reserve holds.
+
+    The ports show it as host data accepted but not yet in any program, at least a
+    die group of it, no host PROGRAM issued for limit cycles, and a POOL sample in that
+    time at or below GC_RESERVE, where the host stream may not take a superblock.
+    """
+
+    def __init__(self, env, reserve, limit, period=1_000):
+        self.env = env
+        self.reserve = reserve
+        self.limit = limit
+        self.period = period
+        self.issued = 0
+        self.last_program = env.cycle
+        self.low = None
+        self.samples = 0
+        self.at_reserve = []
+        self.running = True
+        env.nand.on_descriptor.append(self._descriptor)
+        self.task = cocotb.start_soon(self._run())
+
+    def _descriptor(self, op):
+        if op.op != FOP_PROGRAM:
+            return
+        host = sum(1 for beat in op.beats for slot in beat.slots if slot.pool == POOL_HOST)
+        if host:
+            self.issued += host
+            self.last_program = self.env.cycle
+
+    async def _run(self):
+        env = self.env
+        group = env.geometry.units_per_die_group
+        while self.running:
+            free, _ = await env.read_pool()
+            self.samples += 1
+            self.low = free if self.low is None else min(self.low, free)
+            accepted = env.model.counters["HOST_WRITE_UNITS"]
+            waiting = accepted - self.issued >= group and \
+                env.cycle - self.last_program >= self.limit
+            if free <= self.reserve:
+                self.at_reserve.append(env.cycle)
+                if waiting:
+                    env.fail(f"host stream waits for a free superblock: "
+                             f"{accepted - self.issued} accepted host units in "
+                             f"no program, none issued for {env.cycle - self.last_program} "
+                             f"cycles, POOL {free} at or below the reserve of {self.reserve}")
+            await Timer(self.period * 2778, unit="ps")
+
+    def stop(self):
+        self.running = False

@@ -4,22 +4,25 @@ import time
 
 import cocotb
 
-from model.drive_model import (ModelStall, Settings, format_result, predict_write_target,
-                               write_target_workload)
+from model.cfl_model import REG_GC_RESERVE, read_write_registers
+from model.drive_model import (ModelStall, Settings, erase_factor_for, format_result,
+                               predict_write_target, write_target_workload)
 from model.encodings import HOP_WRITE
 from model.nand_model import PROGRAM_CYCLES, TRANSFER_CYCLES_PER_PLANE, Timing
 from tb.env import CflEnv
 from tb.gc_traffic import wait_cycles
-from tb.traffic import test_seed, timeout_ns
+from tb.traffic import ReserveWatch, test_seed, timeout_ns
 
-# Every flash time is multiplied by SCALE in the measured part. At this scale a program
-# still takes longer than the metadata streams need for the map traffic of its units,
-# so the window measures the flash and not the streams.
+# The datasheet times are all multiplied by SCALE, so that the window fits a simulation,
+# and the block erase time also by pages per block over 1,152. At this scale a program
+# still takes longer than the metadata streams need for the map traffic of its units, so
+# the window measures the flash and not the streams.
 SCALE = 1 / 250
 WARMUP = 25_000
 SETTLE = 200
 WINDOW = 2_000
-MAX_CYCLES = 14_000_000
+UNSCALED_WINDOW = 1_000
+MAX_CYCLES = 16_000_000
 THROUGHPUT_SHARE = 0.95
 WA_TOLERANCE = 0.03
 KINDS = ("host", "gc", "map", "summary", "pad")
@@ -48,10 +51,8 @@ async def write_units(env, workload, units=None, phase=None, report_every=4_000)
     """Submit writes from the workload, keeping every tag busy, for units or a whole phase."""
     written = 0
     next_report = report_every
-    pending = None
     while units is None or written < units:
-        item = pending or next(workload)
-        pending = None
+        item = next(workload)
         if phase is not None and item[2] != phase:
             return written, item
         await env.submit(HOP_WRITE, item[0], item[1])
@@ -63,82 +64,127 @@ async def write_units(env, workload, units=None, phase=None, report_every=4_000)
     return written, None
 
 
+async def measure(env, workload, timing, units, label):
+    """Switch the flash timing on, let the queues fill, then measure a window of host units."""
+    env.nand.timing = timing
+    env.log.info("%s: flash times scaled by %g, erases by a further %.4f, from cycle %d",
+                 label, timing.scale, timing.erase_factor, env.cycle)
+    await write_units(env, workload, SETTLE)
+    first_host = env.nand.counts["host"]
+    start = snapshot(env)
+    writer = cocotb.start_soon(write_units(env, workload, None, report_every=500))
+    while env.nand.counts["host"] - first_host < units:
+        await wait_cycles(1_000)
+        env.check()
+    end = snapshot(env)
+    writer.cancel()
+    await env.drain()
+    measured = window_figures(env, start, end)
+    bandwidth = env.geometry.dies * env.geometry.units_per_die_group / (
+        timing.cycles(PROGRAM_CYCLES) + env.geometry.planes * timing.cycles(
+            TRANSFER_CYCLES_PER_PLANE))
+    measured["bandwidth"] = bandwidth
+    return measured
+
+
+def compare(env, label, measured, predicted):
+    """Log the window against the model and return the targets it misses."""
+    env.log.info("%s, measured:\n%s", label, format_result(measured))
+    if predicted is None:
+        return ["the model has no prediction"]
+    bandwidth = measured["bandwidth"]
+    target = THROUGHPUT_SHARE * bandwidth / predicted["wa"]
+    share = measured["host_per_cycle"] / (bandwidth / predicted["wa"])
+    error = measured["wa"] / predicted["wa"] - 1
+    env.log.info("%s: host throughput %.4e units a cycle, %.1f%% of die program bandwidth "
+                 "%.4e over the model's write amplification (target 95%%)", label,
+                 measured["host_per_cycle"], 100 * share, bandwidth)
+    env.log.info("%s: write amplification %.4f against the model's %.4f (%+.1f%%, target "
+                 "within 3%%)", label, measured["wa"], predicted["wa"], 100 * error)
+    env.log.info("%s: die time program %.1f%%, read %.1f%%, erase %.1f%%, idle %.1f%%", label,
+                 *(100 * measured["die_split"][kind]
+                   for kind in ("program", "read", "erase", "idle")))
+    problems = []
+    if measured["host_per_cycle"] < target:
+        problems.append(f"host throughput {measured['host_per_cycle']:.4e} below {target:.4e} "
+                        f"({100 * share:.1f}% of bandwidth / model WA)")
+    if abs(error) > WA_TOLERANCE:
+        problems.append(f"write amplification {measured['wa']:.4f} is {100 * error:+.1f}% off "
+                        f"the model's {predicted['wa']:.4f}")
+    return problems
+
+
+def predict(env, seed, units, erase_factor, label):
+    try:
+        predicted = predict_write_target(seed=seed, steady_units=units, warmup_units=WARMUP,
+                                         settle_units=SETTLE, scale=SCALE, settings=Settings(),
+                                         erase_factor=erase_factor)
+    except ModelStall as stall:
+        env.log.error("model, %s: no steady state: %s", label, stall)
+        return None
+    env.log.info("model prediction, %s:\n%s", label, format_result(predicted))
+    return predicted
+
+
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def write_target(dut):
     """Two fills at zero latency, then uniform random 4 KiB writes with flash timing on."""
     seed = test_seed("write_target")
     started = time.time()
-    env = CflEnv(dut, seed, max_cycles=MAX_CYCLES, stall_cycles=200_000)
+    env = CflEnv(dut, seed, max_cycles=MAX_CYCLES, stall_cycles=400_000)
     await env.start()
+    geometry = env.geometry
+    scaled = Timing(SCALE, erase_factor=erase_factor_for(geometry))
+    unscaled = Timing(SCALE)
+    reserve = read_write_registers(geometry.map_page_units)[REG_GC_RESERVE][0]
+    watch = None
     try:
-        # The model's figures for exactly this workload and window
         problems = []
-        try:
-            predicted = predict_write_target(seed=seed, steady_units=WINDOW, warmup_units=WARMUP,
-                                             settle_units=SETTLE, scale=SCALE,
-                                             settings=Settings())
-            env.log.info("model prediction for the window:\n%s", format_result(predicted))
-        except ModelStall as stall:
-            predicted = None
-            problems.append(f"the model reaches no steady state: {stall}")
-            env.log.error("model: %s", stall)
+        predicted = predict(env, seed, WINDOW, scaled.erase_factor,
+                            f"tBERS scaled by {geometry.pages}/1152")
+        if predicted is None:
+            problems.append("the model reaches no steady state")
 
-        # Fills and warm-up at zero latency
-        workload = write_target_workload(env.geometry, seed)
+        # Fills and warm-up at zero latency, with the reserve watched throughout
+        watch = ReserveWatch(env, reserve, limit=20_000)
+        workload = write_target_workload(geometry, seed)
         _, carry = await write_units(env, workload, phase=0)
         await env.drain()
         env.log.info("cycle %d: sequential fill done", env.cycle)
         workload = _prepend(carry, workload)
         _, carry = await write_units(env, workload, phase=1)
         await env.drain()
-        env.log.info("cycle %d: random fill done, %d relocated", env.cycle, env.nand.counts["gc"])
+        env.log.info("cycle %d: random fill done, %d relocated", env.cycle,
+                     env.nand.counts["gc"])
         workload = _prepend(carry, workload)
         await write_units(env, workload, WARMUP)
         await env.drain()
         env.log.info("cycle %d: warm-up done, %d relocated", env.cycle, env.nand.counts["gc"])
 
-        # Timing on, let the queues fill, then measure
-        env.nand.timing = Timing(SCALE)
-        env.log.info("flash times scaled by %g from cycle %d", SCALE, env.cycle)
-        await write_units(env, workload, SETTLE)
-        first_host = env.nand.counts["host"]
-        start = snapshot(env)
-        writer = cocotb.start_soon(write_units(env, workload, None, report_every=1_000))
-        while env.nand.counts["host"] - first_host < WINDOW:
-            await wait_cycles(1_000)
-        end = snapshot(env)
-        writer.cancel()
-        await env.drain()
+        # Window with the erase time scaled to the test block, which the targets judge
+        watch.limit = 8 * scaled.cycles(PROGRAM_CYCLES)
+        measured = await measure(env, workload, scaled, WINDOW, "scaled tBERS")
+        problems += compare(env, f"tBERS scaled by {geometry.pages}/1152", measured,
+                            predicted)
 
-        measured = window_figures(env, start, end)
-        bandwidth = env.geometry.dies * env.geometry.units_per_die_group / (
-            Timing(SCALE).cycles(PROGRAM_CYCLES)
-            + env.geometry.planes * Timing(SCALE).cycles(TRANSFER_CYCLES_PER_PLANE))
-        env.log.info("measured window:\n%s", format_result(dict(measured, bandwidth=bandwidth)))
-        env.log.info("die program bandwidth %.4e units a cycle at scale %g", bandwidth, SCALE)
-        if predicted is not None:
-            target = THROUGHPUT_SHARE * bandwidth / predicted["wa"]
-            share = measured["host_per_cycle"] / (bandwidth / predicted["wa"])
-            env.log.info("host throughput %.4e units a cycle, %.1f%% of program bandwidth over the "
-                         "model's write amplification, target %.4e", measured["host_per_cycle"],
-                         100 * share, target)
-            if measured["host_per_cycle"] < target:
-                problems.append(f"host throughput {measured['host_per_cycle']:.4e} below "
-                                f"{target:.4e} ({100 * share:.1f}% of bandwidth / model WA)")
-            error = measured["wa"] / predicted["wa"] - 1
-            env.log.info("write amplification %.4f against the model's %.4f (%+.1f%%)",
-                         measured["wa"], predicted["wa"], 100 * error)
-            if abs(error) > WA_TOLERANCE:
-                problems.append(f"write amplification {measured['wa']:.4f} is {100 * error:+.1f}% "
-                                f"off the model's {predicted['wa']:.4f}")
+        # Window with the datasheet erase time, reported only
+        measured = await measure(env, workload, unscaled, UNSCALED_WINDOW, "unscaled tBERS")
+        compare(env, "unscaled tBERS (for information, not a target)", measured,
+                predict(env, seed, UNSCALED_WINDOW, 1.0, "unscaled tBERS"))
+        watch.stop()
+        env.log.info("POOL sampled %d times, lowest %s, %d samples at or below the reserve "
+                     "of %d", watch.samples, watch.low, len(watch.at_reserve), reserve)
 
-        # Back to zero latency for the final read-back
+        # Back to zero latency for the final read-back and the count check
         env.nand.timing = Timing()
         await env.finish()
         env.log.info("run time %.0f s, %d cycles", time.time() - started, env.cycle)
         if problems:
             env.fail("; ".join(problems))
+        await env.check_superblock_counts()
     except Exception:
+        if watch is not None:
+            watch.stop()
         await env.diagnose()
         raise
 
