@@ -691,16 +691,21 @@ class DriveModel:
         A segment whose writeback is in flight stays while it is dirty again or was copied
         by a force, because a segment has at most one writeback in flight.
         """
+        self._trim_cache(self.settings.cache_slots - 1)
+
+    def _trim_cache(self, size):
         cache = self.cache
-        while len(cache) >= self.settings.cache_slots:
+        while len(cache) > size:
             for segment, dirty in cache.items():
                 writeback = self._writeback_of(segment)
                 if writeback is None or not (dirty or writeback.forced):
                     break
             else:
                 # The map pipeline would stall here until a writeback is done. The model
-                # lets the cache run over by a slot instead and counts it.
-                self.counters["cache_overruns"] += 1
+                # lets the cache run over by a slot instead, counts it and evicts the
+                # extra slot once a writeback is done.
+                if size < self.settings.cache_slots:
+                    self.counters["cache_overruns"] += 1
                 return
             del cache[segment]
             if dirty:
@@ -779,6 +784,7 @@ class DriveModel:
             del self.writebacks[segment]
         if writeback.forced:
             self.victim.forces -= 1
+        self._trim_cache(self.settings.cache_slots)
         while self.deferred_writebacks and \
                 len(self.writebacks) < self.settings.writeback_entries:
             waiting = self.deferred_writebacks.popleft()
