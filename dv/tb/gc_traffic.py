@@ -5,10 +5,14 @@ from collections import deque
 import cocotb
 from cocotb.triggers import Timer
 
+from model.cfl_model import REG_STATUS
 from model.encodings import (FOP_ERASE, FOP_PROGRAM, FOP_READ, HOP_FLUSH, HOP_READ, HOP_UNMAP,
-                             HOP_WRITE, OOB_DATA, OOB_SUMMARY, POOL_GC, POOL_HOST, POOL_META)
+                             HOP_WRITE, OOB_DATA, OOB_PAD, OOB_SUMMARY, POOL_GC, POOL_HOST,
+                             POOL_META)
 
 from .env import CLOCK_PERIOD_PS
+
+STATUS_GC = 1 << 3
 
 
 async def wait_cycles(cycles):
@@ -249,3 +253,70 @@ def summary_program(op):
 
 def relocation_program(op):
     return program_has(op, pool=POOL_GC)
+
+
+class PacingWatch:
+    """Fails if new host data is placed while the pool sits at the reserve with GC active.
+
+    Host placement waits whenever GC has work and the pool is at or below GC_LOW, and
+    GC_LOW lies above GC_RESERVE, so a full die group of host data issued after the pool
+    has shown GC_RESERVE or fewer free superblocks, with GC active, in every sample for
+    window cycles was placed against that rule. Die groups with pad units and units placed
+    again after a failed program are not counted, because a pad completes a group placed
+    earlier and a unit placed again is not held.
+    """
+
+    def __init__(self, env, reserve, window=3_000, period=100):
+        self.env = env
+        self.reserve = reserve
+        self.window = window
+        self.period = period
+        self.samples = deque()
+        self.failed_units = set()
+        self.held_programs = 0
+        self.running = True
+        env.nand.on_descriptor.append(self._descriptor)
+        env.nand.on_final.append(self._final)
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        env = self.env
+        while self.running:
+            status = await env.read_register(REG_STATUS)
+            free, _ = await env.read_pool()
+            self.samples.append((env.cycle, free <= self.reserve and bool(status & STATUS_GC)))
+            while len(self.samples) > 2 and self.samples[1][0] < env.cycle - 2 * self.window:
+                self.samples.popleft()
+            await wait_cycles(self.period)
+
+    @staticmethod
+    def _host_units(op):
+        return [(beat.slots[unit].index, beat.oobs[unit].lba) for beat in op.beats
+                for unit in range(4) if beat.slots[unit].pool == POOL_HOST and
+                beat.oobs[unit].kind == OOB_DATA]
+
+    def _final(self, op):
+        if op.op == FOP_PROGRAM and op.fail:
+            self.failed_units.update(self._host_units(op))
+
+    def _descriptor(self, op):
+        env = self.env
+        if op.op != FOP_PROGRAM or op.epoch != env.nand.epoch or not self.running:
+            return
+        if any(oob.kind == OOB_PAD for beat in op.beats for oob in beat.oobs):
+            return
+        units = [unit for unit in self._host_units(op) if unit not in self.failed_units]
+        if not units:
+            return
+        since = op.issued - self.window
+        recent = [held for cycle, held in self.samples if cycle >= since]
+        covered = self.samples and self.samples[0][0] <= since
+        if covered and recent and all(recent):
+            self.held_programs += 1
+            env.fail(f"{op.name()} of superblock {op.beats[0].sb} issued at cycle {op.issued} "
+                     f"carries {len(units)} new host units, while for {self.window} cycles "
+                     f"before it GC was active and the pool held {self.reserve} or fewer free "
+                     f"superblocks")
+
+    def stop(self):
+        self.running = False
