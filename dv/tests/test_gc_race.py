@@ -5,23 +5,25 @@ from collections import deque
 import cocotb
 
 from model.encodings import HOP_READ, HOP_WRITE
-from tb.env import Backpressure, CflEnv
+from tb.env import Backpressure
+from tb.gc_cases import early_gc, gc_env
 from tb.gc_traffic import GcObserver, gc_traffic, spread_lbas, wait_cycles
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 2_500_000
-WRITE_UNITS = 12_000
+USED_AT_START = 4
+WRITE_UNITS = 6_000
 RACE_SHARE = 0.5
+RACES = 100
 
 
-@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
-async def gc_race(dut):
+async def race(dut, name):
     """Every LBA that GC reads may be rewritten and read at once, while its copy is in flight."""
-    env = CflEnv(dut, test_seed("gc_race"), max_cycles=MAX_CYCLES,
+    env = gc_env(dut, test_seed(name), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
     await env.start()
     try:
-        await env.configure(gc_start=48, gc_stop=50)
+        await env.configure(**early_gc(env.geometry, USED_AT_START))
         observer = GcObserver(env)
         lbas = spread_lbas(env, 96)
         hot = set(env.rng.sample(lbas, 256))
@@ -56,13 +58,20 @@ async def gc_race(dut):
         succeeded, failed, unknown = env.classify_relocations()
         env.log.info("cycle %d: %d races launched, relocation CASes: %d succeeded, %d failed, "
                      "%d open", env.cycle, len(launched), succeeded, failed, unknown)
-        if len(launched) < 100:
+        if len(launched) < RACES:
             env.fail(f"only {len(launched)} overwrites raced a GC copy")
         await env.finish()
         failures = await env.read_counter(16)
         if failures == 0:
             env.fail("no relocation CAS failed, so no overwrite won a race against its copy")
         env.log.info("GC_CAS_FAILS %d", failures)
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_race(dut):
+    """Every LBA that GC reads may be rewritten and read at once, while its copy is in flight."""
+    await race(dut, "gc_race")
