@@ -6,7 +6,8 @@ import cocotb
 
 from model.encodings import HOP_READ, HOP_WRITE
 from model.nand_model import Timing
-from tb.env import Backpressure, CflEnv
+from tb.env import Backpressure
+from tb.gc_cases import gc_env, reset_thresholds
 from tb.gc_traffic import (GcObserver, gc_traffic, live_lbas_in, runs_of, spread_lbas,
                            wait_cycles)
 from tb.traffic import test_seed, timeout_ns
@@ -15,6 +16,7 @@ MAX_CYCLES = 2_500_000
 SCALE = 1 / 1000
 VICTIMS = 6
 READS_PER_LBA = 3
+PER_SEGMENT = 832
 
 
 async def fill_until(env, lbas, free_target):
@@ -39,16 +41,23 @@ async def fill_until(env, lbas, free_target):
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_read_erase(dut):
     """Reads of a victim's live LBAs queue behind full die queues while it is collected."""
-    env = CflEnv(dut, test_seed("gc_read_erase"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.7), stall_cycles=100_000)
+    backpressure = Backpressure.random(0.7)
+    env = gc_env(dut, test_seed("gc_read_erase"), max_cycles=MAX_CYCLES,
+                 backpressure=backpressure, stall_cycles=100_000)
     await env.start()
     try:
         # A pool held at the reserve erases each released victim at once, and an aging limit
         # of one lets erases and GC reads pass waiting host reads
-        await env.configure(gc_reserve=2, gc_start=2, gc_stop=3, aging_limit=1)
+        reserve = reset_thresholds(env.geometry)["gc_reserve"]
+        await env.configure(gc_reserve=reserve, gc_low=reserve, gc_start=reserve,
+                            gc_stop=reserve + 1, aging_limit=1)
         observer = GcObserver(env)
-        lbas = spread_lbas(env, 832)
-        rounds = await fill_until(env, lbas, 3)
+        lbas = spread_lbas(env, PER_SEGMENT)
+
+        # Fill with every ready high, because only the pool level matters until the victims
+        env.backpressure = Backpressure()
+        rounds = await fill_until(env, lbas, reserve)
+        env.backpressure = backpressure
         env.log.info("cycle %d: pool down to the reserve after %d rounds of random writes over "
                      "%d LBAs", env.cycle, rounds, len(lbas))
 
@@ -96,6 +105,7 @@ async def gc_read_erase(dut):
             env.fail("no host read reached a victim while it was collected")
         env.nand.timing = Timing()
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise

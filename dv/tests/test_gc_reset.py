@@ -4,11 +4,15 @@ import cocotb
 from cocotb.triggers import Event
 
 from model.encodings import HOP_WRITE, POOL_GC
-from tb.env import Backpressure, CflEnv
+from tb.env import Backpressure
+from tb.gc_cases import early_gc, gc_env
 from tb.gc_traffic import gc_traffic, relocation_program, spread_lbas, wait_cycles
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
+USED_AT_START = 4
+RELOCATED_AT_RESET = 200
+WRITES_AFTER_RESET = 4_000
 
 
 def relocation_in_flight(env):
@@ -19,11 +23,12 @@ def relocation_in_flight(env):
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_reset(dut):
     """Reset with GC reads and relocation programs outstanding, then GC again from scratch."""
-    env = CflEnv(dut, test_seed("gc_reset"), max_cycles=MAX_CYCLES,
+    env = gc_env(dut, test_seed("gc_reset"), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
     await env.start()
     try:
-        await env.configure(gc_start=48, gc_stop=50)
+        settings = early_gc(env.geometry, USED_AT_START)
+        await env.configure(**settings)
         lbas = spread_lbas(env, 96)
 
         # Run GC traffic until relocations have begun, then reset as a relocation program
@@ -31,7 +36,7 @@ async def gc_reset(dut):
         issued = Event()
 
         def on_descriptor(op):
-            if env.nand.counts["gc"] >= 200 and relocation_program(op):
+            if env.nand.counts["gc"] >= RELOCATED_AT_RESET and relocation_program(op):
                 issued.set()
         env.nand.on_descriptor.append(on_descriptor)
         traffic = cocotb.start_soon(gc_traffic(env, lbas, 40_000))
@@ -52,11 +57,12 @@ async def gc_reset(dut):
 
         # The map is formatted, registers are back at reset values, and GC starts over
         await env.verify_all(touched)
-        await env.configure(gc_start=48, gc_stop=50)
-        await gc_traffic(env, lbas, 12_000)
+        await env.configure(**settings)
+        await gc_traffic(env, lbas, WRITES_AFTER_RESET)
         if env.nand.counts["summary_reads"] == 0:
             env.fail("GC never ran after the reset")
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
