@@ -3,36 +3,52 @@
 import cocotb
 
 from model.cfl_model import REG_CTRL, REG_STATUS
-from model.encodings import (HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP, POOL_HOST,
-                             ST_MEDIA_ERROR, ST_OK, ST_READ_ONLY)
-from tb.env import Backpressure, CflEnv
+from model.encodings import (HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP,
+                             POOL_HOST, ST_MEDIA_ERROR, ST_OK, ST_READ_ONLY)
+from model.nand_model import Timing
+from tb.env import Backpressure
+from tb.gc_cases import early_gc, gc_env, read_only_retirements, reset_thresholds
 from tb.gc_traffic import (GcObserver, PoolWatch, gc_traffic, program_has, relocation_program,
                            spread_lbas, summary_program, wait_cycles)
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
+USED_AT_START = 4
 STATUS_READ_ONLY = 1 << 2
 STATUS_MAP_LOSS = 1 << 4
 CTRL_CLEAR_MAP_LOSS = 1 << 1
-READ_ONLY_RETIREMENTS = 10
 CLEAR_POLLS = 20
+ARM_UNITS = 500
+ARM_LIMIT = 6_000
 
 
 def host_program(op):
     return program_has(op, pool=POOL_HOST)
 
 
-async def failure_during_gc(env, predicate, label, before=4_000, after=6_000):
-    """Run GC traffic, arm one program failure, and run on until GC has walked its superblock."""
-    await env.configure(gc_start=48, gc_stop=50)
+async def failure_during_gc(env, predicate, label, before=2_500, after=ARM_LIMIT, timing=None):
+    """Run GC traffic, arm one program failure, and run on until GC has walked its superblock.
+
+    timing, if given, holds from the arming until shortly after the failure.
+    """
+    await env.configure(**early_gc(env.geometry, USED_AT_START))
     observer = GcObserver(env)
     lbas = spread_lbas(env, 96)
     await gc_traffic(env, lbas, before)
     left = env.nand.fail_program_when(predicate)
+    if timing is not None:
+        env.nand.timing = timing
+        env.log.info("flash times scaled by %g", timing.scale)
     env.log.info("cycle %d: next %s fails", env.cycle, label)
-    await gc_traffic(env, lbas, after)
+    written = 0
+    while left[0] and written < after:
+        written += await gc_traffic(env, lbas, ARM_UNITS, report_every=0)
     if left[0]:
-        env.fail(f"no {label} was issued to fail")
+        env.fail(f"no {label} was issued to fail in {written} units written")
+    if timing is not None:
+        await gc_traffic(env, lbas, ARM_UNITS, report_every=0)
+        env.nand.timing = Timing()
+        env.log.info("cycle %d: flash back at zero latency", env.cycle)
     failed = sorted(env.nand.failed_program_sbs)
     env.log.info("cycle %d: superblock %s failed a %s", env.cycle, failed, label)
 
@@ -50,56 +66,54 @@ async def failure_during_gc(env, predicate, label, before=4_000, after=6_000):
     return failed
 
 
-@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
-async def gc_program_fail_mid_stripe(dut):
-    """A relocation program on the second die of a page fails while GC copies units."""
-    env = CflEnv(dut, test_seed("gc_program_fail_mid_stripe"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
+async def program_fail_case(dut, name, case):
+    """One program failure while GC runs, chosen by case."""
+    readiness = 0.4 if case == "host" else 0.6
+    env = gc_env(dut, test_seed(name), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(readiness), stall_cycles=60_000)
     await env.start()
     try:
-        await failure_during_gc(env, lambda op: relocation_program(op) and op.die == 1,
-                                "relocation program on die 1")
+        if case == "relocation":
+            await failure_during_gc(env, lambda op: relocation_program(op) and op.die == 1,
+                                    "relocation program on die 1")
+        elif case == "summary":
+            await failure_during_gc(env, summary_program, "summary program")
+        else:
+            await failure_during_gc(env, lambda op: host_program(op) and op.beats[0].page > 2,
+                                    "host program")
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_program_fail_mid_stripe(dut):
+    """A relocation program on the second die of a page fails while GC copies units."""
+    await program_fail_case(dut, "gc_program_fail_mid_stripe", "relocation")
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_summary_program_fail(dut):
     """The die group that carries a superblock's summary fails its program."""
-    env = CflEnv(dut, test_seed("gc_summary_program_fail"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
-    await env.start()
-    try:
-        await failure_during_gc(env, summary_program, "summary program")
-        await env.finish()
-    except Exception:
-        await env.diagnose()
-        raise
+    await program_fail_case(dut, "gc_summary_program_fail", "summary")
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_host_program_fail_with_misses(dut):
     """Host programs fail while their CASes wait behind map misses in every segment."""
-    env = CflEnv(dut, test_seed("gc_host_program_fail_with_misses"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.4), stall_cycles=60_000)
-    await env.start()
-    try:
-        await failure_during_gc(env, lambda op: host_program(op) and op.beats[0].page > 2,
-                                "host program")
-        await env.finish()
-    except Exception:
-        await env.diagnose()
-        raise
+    await program_fail_case(dut, "gc_host_program_fail_with_misses", "host")
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
 async def gc_erase_fail_read_only(dut):
     """Erase failures retire superblocks one by one, writes go on, then the block turns read-only."""
-    env = CflEnv(dut, test_seed("gc_erase_fail_read_only"), max_cycles=MAX_CYCLES * 2,
+    env = gc_env(dut, test_seed("gc_erase_fail_read_only"), max_cycles=MAX_CYCLES * 2,
                  backpressure=Backpressure.random(0.6), stall_cycles=80_000)
     failed = set()
+    reserve = reset_thresholds(env.geometry)["gc_reserve"]
+    retirements = read_only_retirements(env.geometry, reserve)
 
     def new_superblock(op):
         sb = op.beats[0].sb
@@ -108,23 +122,23 @@ async def gc_erase_fail_read_only(dut):
         failed.add(sb)
         return True
 
-    # Retire nine superblocks through the erases that follow reset
-    left = env.nand.fail_erase_when(new_superblock, count=READ_ONLY_RETIREMENTS - 1)
+    # Retire one superblock fewer than the read-only rule allows, through the erases that
+    # follow reset
+    left = env.nand.fail_erase_when(new_superblock, count=retirements - 1)
     await env.start()
     try:
         for _ in range(100):
             free, retired = await env.read_pool()
-            if retired == READ_ONLY_RETIREMENTS - 1:
+            if retired == retirements - 1:
                 break
             await wait_cycles(500)
-        env.log.info("cycle %d: %d retired, %d free, %d erase failures left", env.cycle, retired,
-                     free, left[0])
-        if retired != READ_ONLY_RETIREMENTS - 1:
-            env.fail(f"POOL shows {retired} retired after {READ_ONLY_RETIREMENTS - 1} erase "
-                     f"failures")
+        env.log.info("cycle %d: %d retired, %d free, %d erase failures left, read-only from %d "
+                     "retired", env.cycle, retired, free, left[0], retirements)
+        if retired != retirements - 1:
+            env.fail(f"POOL shows {retired} retired after {retirements - 1} erase failures")
 
-        # With nine retired the block is still writable, and no write may hang
-        watch = PoolWatch(env, 2, 30_000)
+        # One short of the rule the block is still writable, and no write may hang
+        watch = PoolWatch(env, reserve, 30_000)
         for lba in range(0, 22_016, 256):
             await env.submit(HOP_WRITE, lba, 256)
         await env.drain()
@@ -132,9 +146,9 @@ async def gc_erase_fail_read_only(dut):
                          flush_share=0.002)
         status = await env.read_register(REG_STATUS)
         if status & STATUS_READ_ONLY:
-            env.fail(f"read-only with {READ_ONLY_RETIREMENTS - 1} superblocks retired")
+            env.fail(f"read-only with {retirements - 1} superblocks retired")
 
-        # The tenth retirement turns the block read-only; writes in flight may see either
+        # The next retirement turns the block read-only; writes in flight may see either
         env.nand.fail_erase_when(new_superblock)
         env.model.transition = True
         while not status & STATUS_READ_ONLY:
@@ -158,8 +172,9 @@ async def gc_erase_fail_read_only(dut):
             env.fail("FLUSH not OK while read-only")
         env.expect_status_bits = STATUS_READ_ONLY
         erases = env.nand.counts["erases"]
-        env.counter_overrides["ERASES"] = (erases, erases + READ_ONLY_RETIREMENTS)
+        env.counter_overrides["ERASES"] = (erases, erases + retirements)
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
@@ -183,7 +198,7 @@ def map_page_location(env, segment):
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_map_loss(dut):
     """A map page read fails, its segment is LOST, and GC then collects its superblocks."""
-    env = CflEnv(dut, test_seed("gc_map_loss"), max_cycles=MAX_CYCLES,
+    env = gc_env(dut, test_seed("gc_map_loss"), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
     await env.start()
     try:
@@ -223,13 +238,13 @@ async def gc_map_loss(dut):
 
         # Rewrite everything else, so the old superblocks hold only unreachable units, and let
         # GC collect them
-        await env.configure(gc_start=48, gc_stop=50)
+        await env.configure(**early_gc(env.geometry, USED_AT_START))
         for start in range(0, len(others), 64):
             await env.submit(HOP_WRITE, others[start], 64)
         await env.drain()
         cleared = 0
-        for _ in range(6):
-            await gc_traffic(env, others, 4_000, read_share=0.2)
+        for _ in range(12):
+            await gc_traffic(env, others, 2_000, read_share=0.2)
             cleared = await env.read_counter(25)
             if cleared:
                 break
@@ -263,6 +278,7 @@ async def gc_map_loss(dut):
             return value > 0
         env.counter_overrides["MAP_LOSS_CLEARED"] = positive
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
