@@ -3,7 +3,7 @@
 import cocotb
 
 from model.cfl_model import REG_CTRL, REG_STATUS
-from model.encodings import (HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP,
+from model.encodings import (FOP_PROGRAM, HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP,
                              POOL_HOST, ST_MEDIA_ERROR, ST_OK, ST_READ_ONLY)
 from model.nand_model import Timing
 from tb.env import Backpressure
@@ -20,6 +20,7 @@ CTRL_CLEAR_MAP_LOSS = 1 << 1
 CLEAR_POLLS = 20
 ARM_UNITS = 500
 ARM_LIMIT = 6_000
+RUNNING_SCALE = 1 / 1000
 
 
 def host_program(op):
@@ -66,6 +67,34 @@ async def failure_during_gc(env, predicate, label, before=2_500, after=ARM_LIMIT
     return failed
 
 
+def later_group_running(env):
+    """A predicate for a failing host program while a later die group of its superblock runs.
+
+    The later group must be host data on another die, already started, so that it
+    finishes without failure after the failure has been reported.
+    """
+    nand = env.nand
+    dies = env.geometry.dies
+    found = []
+
+    def predicate(op):
+        if not host_program(op):
+            return False
+        first = op.beats[0]
+        group = first.page * dies + op.die
+        for other in nand.in_flight.values():
+            head = other.beats[0]
+            if other is op or other.op != FOP_PROGRAM or other.epoch != nand.epoch or \
+                    other.started is None or other.finished or other.die == op.die:
+                continue
+            if head.sb == first.sb and head.page * dies + other.die > group and \
+                    host_program(other):
+                found.append(other)
+                return True
+        return False
+    return predicate, found
+
+
 async def program_fail_case(dut, name, case):
     """One program failure while GC runs, chosen by case."""
     readiness = 0.4 if case == "host" else 0.6
@@ -78,14 +107,39 @@ async def program_fail_case(dut, name, case):
                                     "relocation program on die 1")
         elif case == "summary":
             await failure_during_gc(env, summary_program, "summary program")
-        else:
+        elif case == "host":
             await failure_during_gc(env, lambda op: host_program(op) and op.beats[0].page > 2,
                                     "host program")
+        else:
+            await later_group_case(env)
         await env.finish()
         await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
+
+
+async def later_group_case(env):
+    """Fail a host program while the next die group of its superblock programs on the other die."""
+    predicate, found = later_group_running(env)
+
+    # Programs take long enough with scaled flash times that die groups overlap
+    await failure_during_gc(env, predicate, "host program with a later die group running",
+                            timing=Timing(RUNNING_SCALE))
+    later = found[0]
+    head = later.beats[0]
+    env.log.info("die group of die %d page %d in superblock %d ran across the failure and "
+                 "finished with fail %d", later.die, head.page, head.sb, later.fail)
+    if not later.finished or later.fail:
+        env.fail(f"{later.name()} did not finish cleanly")
+    watch = env.placement_watch
+    slots = {beat.slots[unit].index for beat in later.beats for unit in range(4)
+             if beat.slots[unit].pool == POOL_HOST}
+    done = {index for _, index in watch.done}
+    if not slots <= done:
+        env.fail(f"host slots {sorted(slots - done)} of {later.name()} never reported done")
+    env.log.info("%d host slots refilled after their programs were done, none placed again",
+                 watch.refilled)
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
@@ -104,6 +158,12 @@ async def gc_summary_program_fail(dut):
 async def gc_host_program_fail_with_misses(dut):
     """Host programs fail while their CASes wait behind map misses in every segment."""
     await program_fail_case(dut, "gc_host_program_fail_with_misses", "host")
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_program_fail_later_group_running(dut):
+    """A program failure re-places units whose programs are still running."""
+    await program_fail_case(dut, "gc_program_fail_later_group_running", "later")
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
