@@ -8,8 +8,8 @@ from model.encodings import (FOP_PROGRAM, HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WR
 from model.nand_model import Timing
 from tb.env import Backpressure
 from tb.gc_cases import early_gc, gc_env, read_only_retirements, reset_thresholds
-from tb.gc_traffic import (GcObserver, PoolWatch, gc_traffic, program_has, relocation_program,
-                           spread_lbas, summary_program, wait_cycles)
+from tb.gc_traffic import (GcObserver, PacingWatch, PoolWatch, gc_traffic, program_has,
+                           relocation_program, runs_of, spread_lbas, summary_program, wait_cycles)
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
@@ -21,6 +21,8 @@ CLEAR_POLLS = 20
 ARM_UNITS = 500
 ARM_LIMIT = 6_000
 RUNNING_SCALE = 1 / 1000
+RESERVE_SET_PER_SEGMENT = 640
+RESERVE_HANG_CYCLES = 100_000
 
 
 def host_program(op):
@@ -164,6 +166,77 @@ async def gc_host_program_fail_with_misses(dut):
 async def gc_program_fail_later_group_running(dut):
     """A program failure re-places units whose programs are still running."""
     await program_fail_case(dut, "gc_program_fail_later_group_running", "later")
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
+async def gc_retire_at_reserve(dut):
+    """A retirement victim taken with the pool near the reserve holds no write for a superblock."""
+    backpressure = Backpressure.random(0.6)
+    env = gc_env(dut, test_seed("gc_retire_at_reserve"), max_cycles=MAX_CYCLES * 2,
+                 backpressure=backpressure, stall_cycles=RESERVE_HANG_CYCLES)
+    await env.start()
+    try:
+        settings = reset_thresholds(env.geometry)
+        await env.configure(**settings)
+        observer = GcObserver(env)
+        lbas = spread_lbas(env, RESERVE_SET_PER_SEGMENT)
+
+        # Fill with every ready high, then overwrite until GC runs at its reset thresholds
+        env.backpressure = Backpressure()
+        index = 0
+        while index < len(lbas):
+            lba, length = runs_of(lbas, index, 256)
+            await env.submit(HOP_WRITE, lba, length)
+            index += length
+        await env.drain()
+        while True:
+            free, _ = await env.read_pool()
+            if free <= settings["gc_start"]:
+                break
+            await gc_traffic(env, lbas, 1_000, read_share=0, unmap_share=0, flush_share=0,
+                             report_every=0)
+        env.backpressure = backpressure
+        env.log.info("cycle %d: pool at %d with %d LBAs written, GC_LOW %d, GC_RESERVE %d",
+                     env.cycle, free, len(lbas), settings["gc_low"], settings["gc_reserve"])
+
+        # A host program fails, and its superblock becomes the next victim while the pool
+        # is at GC_LOW or below. Neither pacing nor the reserve may let a write wait for a
+        # superblock, so host data must not be placed with the pool at the reserve.
+        pool_watch = PoolWatch(env, settings["gc_reserve"], RESERVE_HANG_CYCLES)
+        pacing = PacingWatch(env, settings["gc_reserve"])
+        left = env.nand.fail_program_when(host_program)
+        written = 0
+        while left[0] and written < ARM_LIMIT:
+            written += await gc_traffic(env, lbas, ARM_UNITS, read_share=0, unmap_share=0,
+                                        flush_share=0, report_every=0)
+        if left[0]:
+            env.fail(f"no host program was issued to fail in {written} units written")
+        failed = sorted(env.nand.failed_program_sbs)
+        env.log.info("cycle %d: superblock %s failed a host program", env.cycle, failed)
+        retired = 0
+        for _ in range(40):
+            await gc_traffic(env, lbas, ARM_UNITS, read_share=0, unmap_share=0, flush_share=0,
+                             report_every=0)
+            free, retired = await env.read_pool()
+            if retired == len(failed):
+                break
+        await gc_traffic(env, lbas, 2 * ARM_UNITS, read_share=0, unmap_share=0, flush_share=0,
+                         report_every=0)
+        pool_watch.stop()
+        pacing.stop()
+        env.log.info("cycle %d: %d retired, lowest pool sample %s, longest WRITE %d cycles, "
+                     "longest gap between host programs %d cycles", env.cycle, retired,
+                     pool_watch.low, env.write_latency_max, pool_watch.longest_gap)
+        if retired != len(failed):
+            env.fail(f"superblocks {failed} failed a program but POOL shows {retired} retired")
+        unwalked = [sb for sb in failed if sb not in observer.walked]
+        if unwalked:
+            env.fail(f"superblocks {unwalked} retired without a GC read of their units")
+        await env.finish()
+        await env.check_superblock_counts()
+    except Exception:
+        await env.diagnose()
+        raise
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
