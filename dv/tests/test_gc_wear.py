@@ -2,10 +2,10 @@
 
 import cocotb
 
-from model.encodings import HOP_FLUSH, HOP_WRITE, OOB_DATA
+from model.encodings import HOP_FLUSH, HOP_WRITE, OOB_DATA, POOL_HOST
 from tb.env import Backpressure
-from tb.gc_cases import gc_env
-from tb.gc_traffic import GcObserver
+from tb.gc_cases import gc_env, reset_thresholds
+from tb.gc_traffic import GcObserver, program_has
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
@@ -65,11 +65,25 @@ class VictimLog:
         self.env = env
         self.cold = set(cold)
         self.order = []
+        self.gc_reads = {}
+        self.host_programs = []
         observer = GcObserver(env)
         observer.on_summary_read.append(self._summary)
+        observer.on_gc_read.append(self._gc_read)
+        env.nand.on_descriptor.append(self._descriptor)
 
     def _summary(self, sb):
         self.order.append((self.env.cycle, sb, sb in self.cold))
+
+    def _gc_read(self, sb, lbas):
+        self.gc_reads[sb] = self.env.cycle
+
+    def _descriptor(self, op):
+        if program_has(op, pool=POOL_HOST):
+            self.host_programs.append(self.env.cycle)
+
+    def greedy_since(self, start):
+        return sum(1 for cycle, _, cold in self.order if cycle >= start and not cold)
 
     def moves(self):
         return [(cycle, sb) for cycle, sb, cold in self.order if cold]
@@ -122,6 +136,92 @@ async def gc_wear(dut):
             env.fail(f"cold superblocks {still} not erased again {after} with erase counts up "
                      f"to {max(counts)} and WL_LIMIT {WL_LIMIT}")
         env.log.info("erase-count spread at the end %d", spread)
+        await env.finish()
+        await env.check_superblock_counts()
+    except Exception:
+        await env.diagnose()
+        raise
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_wear_pool_low(dut):
+    """Wear leveling waits while the pool is at GC_LOW, then keeps its interval."""
+    env = gc_env(dut, test_seed("gc_wear_pool_low"), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
+    await env.start()
+    try:
+        interval = 2
+        start = 10
+        stop = start + 2
+
+        # GC_LOW at GC_STOP keeps the pool at or below GC_LOW whenever GC picks a victim
+        await env.configure(wl_limit=WL_LIMIT, wl_interval=interval, gc_start=start,
+                            gc_stop=stop, gc_low=stop)
+        cold = await write_cold(env)
+        base = {sb: env.nand.erase_counts[sb] for sb in cold}
+        victims = VictimLog(env, cold)
+
+        # Hot rounds with every ready high until the spread is above the limit for certain
+        env.backpressure = Backpressure()
+        rounds = 0
+        while not spread_exceeds(env, cold, base):
+            if rounds == ROUNDS:
+                env.fail(f"erase-count spread still at most {WL_LIMIT} after {ROUNDS} rounds")
+            await hot_round(env)
+            rounds += 1
+        env.backpressure = Backpressure.random(0.6)
+        counts = env.nand.erase_counts
+        low_from = env.cycle
+        env.log.info("cycle %d: spread above %d after %d rounds (erase counts %d to %d), pool "
+                     "held at or below GC_LOW %d", env.cycle, WL_LIMIT, rounds, min(counts),
+                     max(counts), stop)
+
+        # Pool at GC_LOW: greedy victims go on, and no wear-leveling move may start
+        while victims.greedy_since(low_from) < 2 * interval + 2:
+            await hot_round(env)
+        moves = victims.moves()
+        if moves:
+            env.fail(f"wear-leveling move of superblock {moves[0][1]} at cycle {moves[0][0]} "
+                     f"with the pool held at or below GC_LOW")
+        env.log.info("cycle %d: %d greedy victims and no wear-leveling move with the pool at "
+                     "GC_LOW", env.cycle, victims.greedy_since(low_from))
+
+        # Pool above GC_LOW: moves start, each after WL_INTERVAL greedy victims
+        low = reset_thresholds(env.geometry)["gc_low"]
+        await env.configure(gc_low=low)
+        high_from = env.cycle
+        wanted = min(3, len(cold))
+        while len([move for move in victims.moves() if move[0] >= high_from]) < wanted:
+            if victims.greedy_since(high_from) > (wanted + 1) * (interval + 1):
+                env.fail(f"only {len(victims.moves())} wear-leveling moves in "
+                         f"{victims.greedy_since(high_from)} greedy victims with the pool "
+                         f"above GC_LOW {low}")
+            await hot_round(env)
+        await hot_round(env)
+
+        # Each move after at least WL_INTERVAL greedy victims, and host data programmed
+        # throughout it
+        order = [entry for entry in victims.order if entry[0] >= high_from]
+        greedy = interval
+        for cycle, sb, is_cold in order:
+            if not is_cold:
+                greedy += 1
+                continue
+            if greedy < interval:
+                env.fail(f"wear-leveling move of superblock {sb} at cycle {cycle} after only "
+                         f"{greedy} greedy victims, WL_INTERVAL is {interval}")
+            greedy = 0
+            end = victims.gc_reads.get(sb)
+            if end is None or end <= cycle:
+                env.fail(f"wear-leveling move of superblock {sb} read no unit")
+            times = [time for time in victims.host_programs if cycle <= time <= end]
+            edges = [cycle] + times + [end]
+            gap = max(later - earlier for earlier, later in zip(edges, edges[1:]))
+            env.log.info("move of superblock %d from cycle %d to %d: %d host programs, longest "
+                         "gap %d cycles", sb, cycle, end, len(times), gap)
+            if not times or 2 * gap > end - cycle:
+                env.fail(f"host data held for {gap} of the {end - cycle} cycles of the "
+                         f"wear-leveling move of superblock {sb}, with the pool above GC_LOW")
         await env.finish()
         await env.check_superblock_counts()
     except Exception:
