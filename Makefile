@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,10 +51,10 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map
+BENCHES := top map map4
 
 top_DIR := dv/tests
-top_MODULES := $(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py))))
+top_MODULES := $(filter-out test_map4_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
 top_TOPLEVEL ?= cfl_top
 top_DUT ?= cfl_top
 top_SOURCES ?= $(SOURCES) $(wildcard dv/tb/*.sv)
@@ -67,13 +67,21 @@ map_DUT ?= cfl_map
 map_SOURCES ?= $(SOURCES) $(wildcard $(map_DIR)/*.sv)
 map_PARAMS ?= $(PARAMS_test)
 
+# Eviction, flush and GC cases again on the configuration with 4-unit map pages
+map4_DIR := dv/tests
+map4_MODULES := $(sort $(basename $(notdir $(wildcard $(map4_DIR)/test_map4_*.py))))
+map4_TOPLEVEL ?= cfl_top
+map4_DUT ?= cfl_top
+map4_SOURCES ?= $(top_SOURCES)
+map4_PARAMS ?= $(PARAMS_map4)
+
 SIMS ?= $(SIM) verilator
 
 # The long garbage-collection tests run on the first simulator only, because
 # Verilator runs them several times slower
-FIRST_SIM_ONLY ?= test_gc_% test_write_target
+FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target
 sims_of = $(if $(filter $(FIRST_SIM_ONLY),$(1)),$(firstword $(SIMS)),$(SIMS))
-TESTS ?= $(top_MODULES) $(map_MODULES)
+TESTS ?= $(top_MODULES) $(map_MODULES) $(map4_MODULES)
 SEED ?= 1
 TEST_TIMEOUT ?= 3600
 
@@ -97,6 +105,7 @@ define run_cocotb
 @set +e; \
 COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$($(1)_TOPLEVEL) TOPLEVEL_LANG=verilog \
 COCOTB_RANDOM_SEED=$(call seed_of,$(2)) $(if $(TESTCASE),COCOTB_TEST_FILTER='$(TESTCASE)') \
+CFL_PARAMS='$($(1)_PARAMS)' \
 COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(3)/$(1)/$(2))/results.xml \
 PYTHONPATH=$(abspath $($(1)_DIR)):$(abspath dv)$(if $(PYTHONPATH),:$(PYTHONPATH)) \
 PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) GPI_USERS='$(GPI_USERS)' $(5) \
@@ -133,6 +142,7 @@ test-model:
 
 test-top: $(top_MODULES)
 test-map: $(map_MODULES)
+test-map4: $(map4_MODULES)
 $(BENCHES:%=test-%):
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$($(@:test-%=%)_MODULES))
 
