@@ -14,6 +14,7 @@ CACHE_SLOTS = 16
 WBT_ENTRIES = 8
 MSHRS = 8
 FILL_LIMIT = 20_000
+FRAME_POLLS = 50
 UNMAPPED_OFFSET = 512
 UNMAPPED_UNITS = 4
 
@@ -89,10 +90,15 @@ async def slot_read_case(env, evictions, group_full):
     for segment in newcomers:
         frames = list(env.slots.meta_frames)
         await env.run(HOP_READ, segment * env.geometry.seg_entries, 1)
-        await wait_cycles(200)
-        for mslot in range(MSLOT_WBT_BASE, MSLOT_WBT_BASE + WBT_ENTRIES):
-            if env.slots.meta_frames[mslot] != frames[mslot]:
-                writebacks[page_segment(env, mslot)] = mslot
+        changed = []
+        for _ in range(FRAME_POLLS):
+            changed = [mslot for mslot in range(MSLOT_WBT_BASE, MSLOT_WBT_BASE + WBT_ENTRIES)
+                       if env.slots.meta_frames[mslot] != frames[mslot]]
+            if changed:
+                break
+            await wait_cycles(100)
+        for mslot in changed:
+            writebacks[page_segment(env, mslot)] = mslot
     env.log.info("cycle %d: writebacks in flight by segment and metadata slot: %s", env.cycle,
                  writebacks)
     if sorted(writebacks) != dirty:
@@ -100,9 +106,14 @@ async def slot_read_case(env, evictions, group_full):
 
     target = dirty[len(dirty) // 2]
     source = writebacks[target]
-    map_programs = [op for op in env.nand.in_flight.values() if op.op == FOP_PROGRAM and any(
-        slot.pool == POOL_META and slot.index // UNITS_PER_PAGE == source
-        for beat in op.beats for slot in beat.slots)]
+    map_programs = []
+    for _ in range(FRAME_POLLS if group_full else 1):
+        map_programs = [op for op in env.nand.in_flight.values() if op.op == FOP_PROGRAM and any(
+            slot.pool == POOL_META and slot.index // UNITS_PER_PAGE == source
+            for beat in op.beats for slot in beat.slots)]
+        if map_programs:
+            break
+        await wait_cycles(100)
     env.log.info("cycle %d: writeback of segment %d in metadata slot %d, %s", env.cycle, target,
                  source, f"its program {map_programs[0].name()} held by the flash model"
                  if map_programs else "its die group not yet full")
