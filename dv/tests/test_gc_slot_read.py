@@ -133,11 +133,6 @@ async def slot_read_case(env, evictions, group_full):
         await wait_cycles(50)
         env.check()
     log.armed = False
-    if not unmapped.done.is_set():
-        env.fail(f"the miss to segment {target} was not served within {FILL_LIMIT} cycles "
-                 f"while its writeback's program was outstanding")
-    if any(op.finished for op in map_programs):
-        env.fail("the held writeback program finished before the miss was served")
 
     # One slot read from the writeback's metadata slot into an MSHR's, and nothing else
     slot_reads = [op for op in log.ops if op.op == FOP_SLOT_READ]
@@ -146,9 +141,15 @@ async def slot_read_case(env, evictions, group_full):
         if beat.unit_mask >> unit & 1)]
     pads = [op for op in log.ops if op.op == FOP_PROGRAM and any(
         oob.kind == OOB_PAD for beat in op.beats for oob in beat.oobs)]
-    env.log.info("cycle %d: miss served after %d cycles with %d slot reads, %d map reads and %d "
-                 "programs with pad units offered", env.cycle, unmapped.answered - start,
-                 len(slot_reads), len(map_reads), len(pads))
+    seen = (f"{len(slot_reads)} slot reads, {len(map_reads)} map reads and {len(pads)} "
+            f"programs with pad units offered")
+    if not unmapped.done.is_set():
+        env.fail(f"the miss to segment {target} was not served within {FILL_LIMIT} cycles "
+                 f"while its writeback's program was outstanding, with {seen}")
+    if any(op.finished for op in map_programs):
+        env.fail("the held writeback program finished before the miss was served")
+    env.log.info("cycle %d: miss served after %d cycles with %s", env.cycle,
+                 unmapped.answered - start, seen)
     if map_reads:
         env.fail(f"the miss issued a map read ({map_reads[0].name()}) for a segment whose "
                  f"writeback is in flight")
