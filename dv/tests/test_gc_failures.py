@@ -13,7 +13,8 @@ from tb.gc_traffic import (GcObserver, PacingWatch, PoolWatch, gc_traffic, progr
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
-USED_AT_START = 4
+USED_AT_START = 8
+PER_SEGMENT = 48
 STATUS_READ_ONLY = 1 << 2
 STATUS_MAP_LOSS = 1 << 4
 CTRL_CLEAR_MAP_LOSS = 1 << 1
@@ -29,14 +30,14 @@ def host_program(op):
     return program_has(op, pool=POOL_HOST)
 
 
-async def failure_during_gc(env, predicate, label, before=2_500, after=ARM_LIMIT, timing=None):
+async def failure_during_gc(env, predicate, label, before=5_000, after=ARM_LIMIT, timing=None):
     """Run GC traffic, arm one program failure, and run on until GC has walked its superblock.
 
     timing, if given, holds from the arming until shortly after the failure.
     """
     await env.configure(**early_gc(env.geometry, USED_AT_START))
     observer = GcObserver(env)
-    lbas = spread_lbas(env, 96)
+    lbas = spread_lbas(env, PER_SEGMENT)
     await gc_traffic(env, lbas, before)
     left = env.nand.fail_program_when(predicate)
     if timing is not None:

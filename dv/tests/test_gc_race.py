@@ -11,8 +11,9 @@ from tb.gc_traffic import GcObserver, gc_traffic, spread_lbas, wait_cycles
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 2_500_000
-USED_AT_START = 4
-WRITE_UNITS = 6_000
+USED_AT_START = 8
+PER_SEGMENT = 48
+WRITE_UNITS = 8_000
 RACE_SHARE = 0.5
 RACES = 100
 
@@ -25,7 +26,7 @@ async def race(dut, name):
     try:
         await env.configure(**early_gc(env.geometry, USED_AT_START))
         observer = GcObserver(env)
-        lbas = spread_lbas(env, 96)
+        lbas = spread_lbas(env, PER_SEGMENT)
         hot = set(env.rng.sample(lbas, 256))
 
         # Queue a race for LBAs that GC reads, most of all for the hot ones

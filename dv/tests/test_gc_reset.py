@@ -10,9 +10,10 @@ from tb.gc_traffic import gc_traffic, relocation_program, spread_lbas, wait_cycl
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
-USED_AT_START = 4
+USED_AT_START = 8
+PER_SEGMENT = 48
 RELOCATED_AT_RESET = 200
-WRITES_AFTER_RESET = 4_000
+WRITES_AFTER_RESET = 6_000
 
 
 def relocation_in_flight(env):
@@ -29,7 +30,7 @@ async def gc_reset(dut):
     try:
         settings = early_gc(env.geometry, USED_AT_START)
         await env.configure(**settings)
-        lbas = spread_lbas(env, 96)
+        lbas = spread_lbas(env, PER_SEGMENT)
 
         # Run GC traffic until relocations have begun, then reset as a relocation program
         # goes out

@@ -8,8 +8,8 @@ from tb.gc_traffic import GcObserver, PoolWatch, gc_traffic, spread_lbas
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 2_000_000
-USED_AT_START = 4
-PER_SEGMENT = 128
+USED_AT_START = 8
+PER_SEGMENT = 48
 WRITE_UNITS = 14_000
 VICTIMS = 20
 HANG_CYCLES = 100_000
@@ -21,7 +21,8 @@ async def steady(dut, name):
                  backpressure=Backpressure.random(0.8), stall_cycles=HANG_CYCLES)
     await env.start()
     try:
-        # Start GC once a few superblocks are used, so it runs many victims in a short test
+        # Start GC once the small working set has been written about three times over, so
+        # that victims hold little live data and GC runs many of them in a short test
         settings = early_gc(env.geometry, USED_AT_START)
         await env.configure(**settings)
         observer = GcObserver(env)
