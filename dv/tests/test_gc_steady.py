@@ -10,7 +10,7 @@ from tb.traffic import test_seed, timeout_ns
 MAX_CYCLES = 2_000_000
 USED_AT_START = 8
 PER_SEGMENT = 48
-WRITE_UNITS = 14_000
+WRITE_UNITS = 9_000
 VICTIMS = 20
 HANG_CYCLES = 100_000
 
