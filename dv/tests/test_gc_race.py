@@ -12,8 +12,8 @@ from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 2_500_000
 USED_AT_START = 8
-PER_SEGMENT = 48
-WRITE_UNITS = 8_000
+PER_SEGMENT = 96
+WRITE_UNITS = 7_000
 RACE_SHARE = 0.5
 RACES = 100
 
