@@ -3,36 +3,56 @@
 import cocotb
 
 from model.cfl_model import REG_CTRL, REG_STATUS
-from model.encodings import (HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP, POOL_HOST,
-                             ST_MEDIA_ERROR, ST_OK, ST_READ_ONLY)
-from tb.env import Backpressure, CflEnv
-from tb.gc_traffic import (GcObserver, PoolWatch, gc_traffic, program_has, relocation_program,
-                           spread_lbas, summary_program, wait_cycles)
+from model.encodings import (FOP_PROGRAM, HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP,
+                             POOL_HOST, ST_MEDIA_ERROR, ST_OK, ST_READ_ONLY)
+from model.nand_model import Timing
+from tb.env import Backpressure
+from tb.gc_cases import early_gc, gc_env, read_only_retirements, reset_thresholds
+from tb.gc_traffic import (GcObserver, PacingWatch, PoolWatch, gc_traffic, program_has,
+                           relocation_program, runs_of, spread_lbas, summary_program, wait_cycles)
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
+USED_AT_START = 8
+PER_SEGMENT = 48
 STATUS_READ_ONLY = 1 << 2
 STATUS_MAP_LOSS = 1 << 4
 CTRL_CLEAR_MAP_LOSS = 1 << 1
-READ_ONLY_RETIREMENTS = 10
 CLEAR_POLLS = 20
+ARM_UNITS = 500
+ARM_LIMIT = 6_000
+RUNNING_SCALE = 1 / 1000
+RESERVE_SET_PER_SEGMENT = 640
+RESERVE_HANG_CYCLES = 100_000
 
 
 def host_program(op):
     return program_has(op, pool=POOL_HOST)
 
 
-async def failure_during_gc(env, predicate, label, before=4_000, after=6_000):
-    """Run GC traffic, arm one program failure, and run on until GC has walked its superblock."""
-    await env.configure(gc_start=48, gc_stop=50)
+async def failure_during_gc(env, predicate, label, before=5_000, after=ARM_LIMIT, timing=None):
+    """Run GC traffic, arm one program failure, and run on until GC has walked its superblock.
+
+    timing, if given, holds from the arming until shortly after the failure.
+    """
+    await env.configure(**early_gc(env.geometry, USED_AT_START))
     observer = GcObserver(env)
-    lbas = spread_lbas(env, 96)
+    lbas = spread_lbas(env, PER_SEGMENT)
     await gc_traffic(env, lbas, before)
     left = env.nand.fail_program_when(predicate)
+    if timing is not None:
+        env.nand.timing = timing
+        env.log.info("flash times scaled by %g", timing.scale)
     env.log.info("cycle %d: next %s fails", env.cycle, label)
-    await gc_traffic(env, lbas, after)
+    written = 0
+    while left[0] and written < after:
+        written += await gc_traffic(env, lbas, ARM_UNITS, report_every=0)
     if left[0]:
-        env.fail(f"no {label} was issued to fail")
+        env.fail(f"no {label} was issued to fail in {written} units written")
+    if timing is not None:
+        await gc_traffic(env, lbas, ARM_UNITS, report_every=0)
+        env.nand.timing = Timing()
+        env.log.info("cycle %d: flash back at zero latency", env.cycle)
     failed = sorted(env.nand.failed_program_sbs)
     env.log.info("cycle %d: superblock %s failed a %s", env.cycle, failed, label)
 
@@ -50,45 +70,171 @@ async def failure_during_gc(env, predicate, label, before=4_000, after=6_000):
     return failed
 
 
-@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
-async def gc_program_fail_mid_stripe(dut):
-    """A relocation program on the second die of a page fails while GC copies units."""
-    env = CflEnv(dut, test_seed("gc_program_fail_mid_stripe"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
+def later_group_running(env):
+    """A predicate for a failing host program while a later die group of its superblock runs.
+
+    The later group must be host data on another die, already started, so that it
+    finishes without failure after the failure has been reported.
+    """
+    nand = env.nand
+    dies = env.geometry.dies
+    found = []
+
+    def predicate(op):
+        if not host_program(op):
+            return False
+        first = op.beats[0]
+        group = first.page * dies + op.die
+        for other in nand.in_flight.values():
+            head = other.beats[0]
+            if other is op or other.op != FOP_PROGRAM or other.epoch != nand.epoch or \
+                    other.started is None or other.finished or other.die == op.die:
+                continue
+            if head.sb == first.sb and head.page * dies + other.die > group and \
+                    host_program(other):
+                found.append(other)
+                return True
+        return False
+    return predicate, found
+
+
+async def program_fail_case(dut, name, case):
+    """One program failure while GC runs, chosen by case."""
+    readiness = 0.4 if case == "host" else 0.6
+    env = gc_env(dut, test_seed(name), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(readiness), stall_cycles=60_000)
     await env.start()
     try:
-        await failure_during_gc(env, lambda op: relocation_program(op) and op.die == 1,
-                                "relocation program on die 1")
+        if case == "relocation":
+            await failure_during_gc(env, lambda op: relocation_program(op) and op.die == 1,
+                                    "relocation program on die 1")
+        elif case == "summary":
+            await failure_during_gc(env, summary_program, "summary program")
+        elif case == "host":
+            await failure_during_gc(env, lambda op: host_program(op) and op.beats[0].page > 2,
+                                    "host program")
+        else:
+            await later_group_case(env)
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
+
+
+async def later_group_case(env):
+    """Fail a host program while the next die group of its superblock programs on the other die."""
+    predicate, found = later_group_running(env)
+
+    # Programs take long enough with scaled flash times that die groups overlap
+    await failure_during_gc(env, predicate, "host program with a later die group running",
+                            timing=Timing(RUNNING_SCALE))
+    later = found[0]
+    head = later.beats[0]
+    env.log.info("die group of die %d page %d in superblock %d ran across the failure and "
+                 "finished with fail %d", later.die, head.page, head.sb, later.fail)
+    if not later.finished or later.fail:
+        env.fail(f"{later.name()} did not finish cleanly")
+    watch = env.placement_watch
+    slots = {beat.slots[unit].index for beat in later.beats for unit in range(4)
+             if beat.slots[unit].pool == POOL_HOST}
+    done = {index for _, index in watch.done}
+    if not slots <= done:
+        env.fail(f"host slots {sorted(slots - done)} of {later.name()} never reported done")
+    env.log.info("%d host slots refilled after their programs were done, none placed again",
+                 watch.refilled)
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_program_fail_mid_stripe(dut):
+    """A relocation program on the second die of a page fails while GC copies units."""
+    await program_fail_case(dut, "gc_program_fail_mid_stripe", "relocation")
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_summary_program_fail(dut):
     """The die group that carries a superblock's summary fails its program."""
-    env = CflEnv(dut, test_seed("gc_summary_program_fail"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
-    await env.start()
-    try:
-        await failure_during_gc(env, summary_program, "summary program")
-        await env.finish()
-    except Exception:
-        await env.diagnose()
-        raise
+    await program_fail_case(dut, "gc_summary_program_fail", "summary")
 
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_host_program_fail_with_misses(dut):
     """Host programs fail while their CASes wait behind map misses in every segment."""
-    env = CflEnv(dut, test_seed("gc_host_program_fail_with_misses"), max_cycles=MAX_CYCLES,
-                 backpressure=Backpressure.random(0.4), stall_cycles=60_000)
+    await program_fail_case(dut, "gc_host_program_fail_with_misses", "host")
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_program_fail_later_group_running(dut):
+    """A program failure re-places units whose programs are still running."""
+    await program_fail_case(dut, "gc_program_fail_later_group_running", "later")
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
+async def gc_retire_at_reserve(dut):
+    """A retirement victim taken with the pool near the reserve holds no write for a superblock."""
+    backpressure = Backpressure.random(0.6)
+    env = gc_env(dut, test_seed("gc_retire_at_reserve"), max_cycles=MAX_CYCLES * 2,
+                 backpressure=backpressure, stall_cycles=RESERVE_HANG_CYCLES)
     await env.start()
     try:
-        await failure_during_gc(env, lambda op: host_program(op) and op.beats[0].page > 2,
-                                "host program")
+        settings = reset_thresholds(env.geometry)
+        await env.configure(**settings)
+        observer = GcObserver(env)
+        lbas = spread_lbas(env, RESERVE_SET_PER_SEGMENT)
+
+        # Fill with every ready high, then overwrite until GC runs at its reset thresholds
+        env.backpressure = Backpressure()
+        index = 0
+        while index < len(lbas):
+            lba, length = runs_of(lbas, index, 256)
+            await env.submit(HOP_WRITE, lba, length)
+            index += length
+        await env.drain()
+        while True:
+            free, _ = await env.read_pool()
+            if free <= settings["gc_start"]:
+                break
+            await gc_traffic(env, lbas, 1_000, read_share=0, unmap_share=0, flush_share=0,
+                             report_every=0)
+        env.backpressure = backpressure
+        env.log.info("cycle %d: pool at %d with %d LBAs written, GC_LOW %d, GC_RESERVE %d",
+                     env.cycle, free, len(lbas), settings["gc_low"], settings["gc_reserve"])
+
+        # A host program fails, and its superblock becomes the next victim while the pool
+        # is at GC_LOW or below. Neither pacing nor the reserve may let a write wait for a
+        # superblock, so host data must not be placed with the pool at the reserve.
+        pool_watch = PoolWatch(env, settings["gc_reserve"], RESERVE_HANG_CYCLES)
+        pacing = PacingWatch(env, settings["gc_reserve"])
+        left = env.nand.fail_program_when(host_program)
+        written = 0
+        while left[0] and written < ARM_LIMIT:
+            written += await gc_traffic(env, lbas, ARM_UNITS, read_share=0, unmap_share=0,
+                                        flush_share=0, report_every=0)
+        if left[0]:
+            env.fail(f"no host program was issued to fail in {written} units written")
+        failed = sorted(env.nand.failed_program_sbs)
+        env.log.info("cycle %d: superblock %s failed a host program", env.cycle, failed)
+        retired = 0
+        for _ in range(40):
+            await gc_traffic(env, lbas, ARM_UNITS, read_share=0, unmap_share=0, flush_share=0,
+                             report_every=0)
+            free, retired = await env.read_pool()
+            if retired == len(failed):
+                break
+        await gc_traffic(env, lbas, 2 * ARM_UNITS, read_share=0, unmap_share=0, flush_share=0,
+                         report_every=0)
+        pool_watch.stop()
+        pacing.stop()
+        env.log.info("cycle %d: %d retired, lowest pool sample %s, longest WRITE %d cycles, "
+                     "longest gap between host programs %d cycles", env.cycle, retired,
+                     pool_watch.low, env.write_latency_max, pool_watch.longest_gap)
+        if retired != len(failed):
+            env.fail(f"superblocks {failed} failed a program but POOL shows {retired} retired")
+        unwalked = [sb for sb in failed if sb not in observer.walked]
+        if unwalked:
+            env.fail(f"superblocks {unwalked} retired without a GC read of their units")
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
@@ -97,9 +243,11 @@ async def gc_host_program_fail_with_misses(dut):
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
 async def gc_erase_fail_read_only(dut):
     """Erase failures retire superblocks one by one, writes go on, then the block turns read-only."""
-    env = CflEnv(dut, test_seed("gc_erase_fail_read_only"), max_cycles=MAX_CYCLES * 2,
+    env = gc_env(dut, test_seed("gc_erase_fail_read_only"), max_cycles=MAX_CYCLES * 2,
                  backpressure=Backpressure.random(0.6), stall_cycles=80_000)
     failed = set()
+    reserve = reset_thresholds(env.geometry)["gc_reserve"]
+    retirements = read_only_retirements(env.geometry, reserve)
 
     def new_superblock(op):
         sb = op.beats[0].sb
@@ -108,23 +256,23 @@ async def gc_erase_fail_read_only(dut):
         failed.add(sb)
         return True
 
-    # Retire nine superblocks through the erases that follow reset
-    left = env.nand.fail_erase_when(new_superblock, count=READ_ONLY_RETIREMENTS - 1)
+    # Retire one superblock fewer than the read-only rule allows, through the erases that
+    # follow reset
+    left = env.nand.fail_erase_when(new_superblock, count=retirements - 1)
     await env.start()
     try:
         for _ in range(100):
             free, retired = await env.read_pool()
-            if retired == READ_ONLY_RETIREMENTS - 1:
+            if retired == retirements - 1:
                 break
             await wait_cycles(500)
-        env.log.info("cycle %d: %d retired, %d free, %d erase failures left", env.cycle, retired,
-                     free, left[0])
-        if retired != READ_ONLY_RETIREMENTS - 1:
-            env.fail(f"POOL shows {retired} retired after {READ_ONLY_RETIREMENTS - 1} erase "
-                     f"failures")
+        env.log.info("cycle %d: %d retired, %d free, %d erase failures left, read-only from %d "
+                     "retired", env.cycle, retired, free, left[0], retirements)
+        if retired != retirements - 1:
+            env.fail(f"POOL shows {retired} retired after {retirements - 1} erase failures")
 
-        # With nine retired the block is still writable, and no write may hang
-        watch = PoolWatch(env, 2, 30_000)
+        # One short of the rule the block is still writable, and no write may hang
+        watch = PoolWatch(env, reserve, 30_000)
         for lba in range(0, 22_016, 256):
             await env.submit(HOP_WRITE, lba, 256)
         await env.drain()
@@ -132,9 +280,9 @@ async def gc_erase_fail_read_only(dut):
                          flush_share=0.002)
         status = await env.read_register(REG_STATUS)
         if status & STATUS_READ_ONLY:
-            env.fail(f"read-only with {READ_ONLY_RETIREMENTS - 1} superblocks retired")
+            env.fail(f"read-only with {retirements - 1} superblocks retired")
 
-        # The tenth retirement turns the block read-only; writes in flight may see either
+        # The next retirement turns the block read-only; writes in flight may see either
         env.nand.fail_erase_when(new_superblock)
         env.model.transition = True
         while not status & STATUS_READ_ONLY:
@@ -158,8 +306,9 @@ async def gc_erase_fail_read_only(dut):
             env.fail("FLUSH not OK while read-only")
         env.expect_status_bits = STATUS_READ_ONLY
         erases = env.nand.counts["erases"]
-        env.counter_overrides["ERASES"] = (erases, erases + READ_ONLY_RETIREMENTS)
+        env.counter_overrides["ERASES"] = (erases, erases + retirements)
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
@@ -183,7 +332,7 @@ def map_page_location(env, segment):
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_map_loss(dut):
     """A map page read fails, its segment is LOST, and GC then collects its superblocks."""
-    env = CflEnv(dut, test_seed("gc_map_loss"), max_cycles=MAX_CYCLES,
+    env = gc_env(dut, test_seed("gc_map_loss"), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
     await env.start()
     try:
@@ -223,13 +372,13 @@ async def gc_map_loss(dut):
 
         # Rewrite everything else, so the old superblocks hold only unreachable units, and let
         # GC collect them
-        await env.configure(gc_start=48, gc_stop=50)
+        await env.configure(**early_gc(env.geometry, USED_AT_START))
         for start in range(0, len(others), 64):
             await env.submit(HOP_WRITE, others[start], 64)
         await env.drain()
         cleared = 0
-        for _ in range(6):
-            await gc_traffic(env, others, 4_000, read_share=0.2)
+        for _ in range(12):
+            await gc_traffic(env, others, 2_000, read_share=0.2)
             cleared = await env.read_counter(25)
             if cleared:
                 break
@@ -263,6 +412,7 @@ async def gc_map_loss(dut):
             return value > 0
         env.counter_overrides["MAP_LOSS_CLEARED"] = positive
         await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise

@@ -2,16 +2,19 @@
 
 import cocotb
 
-from model.encodings import HOP_FLUSH, HOP_WRITE, OOB_DATA
-from tb.env import Backpressure, CflEnv
+from model.encodings import HOP_FLUSH, HOP_WRITE, OOB_DATA, POOL_HOST
+from tb.env import Backpressure
+from tb.gc_cases import gc_env, reset_thresholds
+from tb.gc_traffic import GcObserver, program_has
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 1_500_000
-WL_LIMIT = 2
 COLD_LBAS = 2_044
 HOT_FIRST = 8_192
 HOT_LBAS = 2_048
 ROUNDS = 80
+WL_LIMIT = 0
+VICTIMS_AFTER_SPREAD = 16
 
 
 def cold_superblocks(env):
@@ -26,32 +29,96 @@ def cold_superblocks(env):
     return sorted(found)
 
 
+async def write_cold(env):
+    """Cold data fills a few superblocks and is never written again."""
+    for lba in range(0, COLD_LBAS, 256):
+        await env.submit(HOP_WRITE, lba, min(256, COLD_LBAS - lba))
+    await env.drain()
+    await env.run(HOP_FLUSH)
+    cold = cold_superblocks(env)
+    env.log.info("cycle %d: cold data in superblocks %s", env.cycle, cold)
+    return cold
+
+
+async def hot_round(env):
+    """Rewrite the hot range once, so that hot superblocks wear fast."""
+    for lba in range(HOT_FIRST, HOT_FIRST + HOT_LBAS, 256):
+        await env.submit(HOP_WRITE, lba, 256)
+    await env.drain()
+
+
+def spread_exceeds(env, cold, base):
+    """The erase-count spread is above WL_LIMIT for certain while the cold data stays put.
+
+    The cold superblocks are CLOSED, so the least erase count of any CLOSED superblock is
+    at most theirs.
+    """
+    counts = env.nand.erase_counts
+    unmoved = [counts[sb] for sb in cold if counts[sb] == base[sb]]
+    return bool(unmoved) and max(counts) - min(unmoved) > WL_LIMIT
+
+
+class VictimLog:
+    """Victims in the order their summaries are read, each marked cold or not."""
+
+    def __init__(self, env, cold):
+        self.env = env
+        self.cold = set(cold)
+        self.order = []
+        self.gc_reads = {}
+        self.host_programs = []
+        observer = GcObserver(env)
+        observer.on_summary_read.append(self._summary)
+        observer.on_gc_read.append(self._gc_read)
+        env.nand.on_descriptor.append(self._descriptor)
+
+    def _summary(self, sb):
+        self.order.append((self.env.cycle, sb, sb in self.cold))
+
+    def _gc_read(self, sb, lbas):
+        self.gc_reads[sb] = self.env.cycle
+
+    def _descriptor(self, op):
+        if program_has(op, pool=POOL_HOST):
+            self.host_programs.append(self.env.cycle)
+
+    def greedy_since(self, start):
+        return sum(1 for cycle, _, cold in self.order if cycle >= start and not cold)
+
+    def moves(self):
+        return [(cycle, sb) for cycle, sb, cold in self.order if cold]
+
+
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def gc_wear(dut):
     """Cold data written once must leave its superblocks once the erase-count spread grows."""
-    env = CflEnv(dut, test_seed("gc_wear"), max_cycles=MAX_CYCLES,
+    env = gc_env(dut, test_seed("gc_wear"), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
     await env.start()
     try:
         await env.configure(wl_limit=WL_LIMIT, wl_interval=1, gc_start=50, gc_stop=52)
-
-        # Cold data fills four superblocks and is never written again
-        for lba in range(0, COLD_LBAS, 256):
-            await env.submit(HOP_WRITE, lba, min(256, COLD_LBAS - lba))
-        await env.drain()
-        await env.run(HOP_FLUSH)
-        cold = cold_superblocks(env)
+        cold = await write_cold(env)
         base = {sb: env.nand.erase_counts[sb] for sb in cold}
-        env.log.info("cycle %d: cold data in superblocks %s", env.cycle, cold)
+        victims = VictimLog(env, cold)
 
-        # Rewrite the hot range again and again, so that hot superblocks wear fast
+        # Once the spread is above the limit for certain, each victim in turn can be a
+        # wear-leveling move, so every cold superblock must move within a few victims. Until
+        # then only the erase counts matter, so every ready is high.
+        spread_at = None
+        env.backpressure = Backpressure()
         for round_number in range(ROUNDS):
-            for lba in range(HOT_FIRST, HOT_FIRST + HOT_LBAS, 256):
-                await env.submit(HOP_WRITE, lba, 256)
-            await env.drain()
+            await hot_round(env)
             counts = env.nand.erase_counts
             moved = sum(counts[sb] > base[sb] for sb in cold)
             if moved == len(cold):
+                break
+            if spread_at is None and spread_exceeds(env, cold, base):
+                spread_at = len(victims.order)
+                env.backpressure = Backpressure.random(0.6)
+                env.log.info("cycle %d: round %d, erase counts %d to %d, spread above %d with "
+                             "%d victims taken", env.cycle, round_number + 1, min(counts),
+                             max(counts), WL_LIMIT, spread_at)
+            if spread_at is not None and len(victims.order) - spread_at > VICTIMS_AFTER_SPREAD:
                 break
             if round_number % 10 == 9:
                 env.log.info("cycle %d: round %d, erase counts %d to %d, %d of %d cold superblocks "
@@ -60,13 +127,103 @@ async def gc_wear(dut):
         counts = env.nand.erase_counts
         still = [sb for sb in cold if counts[sb] == base[sb]]
         spread = max(counts) - min(counts)
-        env.log.info("cycle %d: erase counts %d to %d, %d units relocated", env.cycle, min(counts),
-                     max(counts), env.nand.counts["gc"])
+        env.log.info("cycle %d: erase counts %d to %d, %d units relocated, %d victims, %d of them "
+                     "cold", env.cycle, min(counts), max(counts), env.nand.counts["gc"],
+                     len(victims.order), len(victims.moves()))
         if still:
-            env.fail(f"cold superblocks {still} never erased again with erase counts up to "
-                     f"{max(counts)} and WL_LIMIT {WL_LIMIT}")
+            after = "never" if spread_at is None else \
+                f"{len(victims.order) - spread_at} victims after the spread passed WL_LIMIT, or"
+            env.fail(f"cold superblocks {still} not erased again {after} with erase counts up "
+                     f"to {max(counts)} and WL_LIMIT {WL_LIMIT}")
         env.log.info("erase-count spread at the end %d", spread)
         await env.finish()
+        await env.check_superblock_counts()
+    except Exception:
+        await env.diagnose()
+        raise
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_wear_pool_low(dut):
+    """Wear leveling waits while the pool is at GC_LOW, then keeps its interval."""
+    env = gc_env(dut, test_seed("gc_wear_pool_low"), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
+    await env.start()
+    try:
+        interval = 2
+        start = 10
+        stop = start + 2
+
+        # GC_LOW at GC_STOP keeps the pool at or below GC_LOW whenever GC picks a victim
+        await env.configure(wl_limit=WL_LIMIT, wl_interval=interval, gc_start=start,
+                            gc_stop=stop, gc_low=stop)
+        cold = await write_cold(env)
+        base = {sb: env.nand.erase_counts[sb] for sb in cold}
+        victims = VictimLog(env, cold)
+
+        # Hot rounds with every ready high until the spread is above the limit for certain
+        env.backpressure = Backpressure()
+        rounds = 0
+        while not spread_exceeds(env, cold, base):
+            if rounds == ROUNDS:
+                env.fail(f"erase-count spread still at most {WL_LIMIT} after {ROUNDS} rounds")
+            await hot_round(env)
+            rounds += 1
+        env.backpressure = Backpressure.random(0.6)
+        counts = env.nand.erase_counts
+        low_from = env.cycle
+        env.log.info("cycle %d: spread above %d after %d rounds (erase counts %d to %d), pool "
+                     "held at or below GC_LOW %d", env.cycle, WL_LIMIT, rounds, min(counts),
+                     max(counts), stop)
+
+        # Pool at GC_LOW: greedy victims go on, and no wear-leveling move may start
+        while victims.greedy_since(low_from) < 2 * interval + 2:
+            await hot_round(env)
+        moves = victims.moves()
+        if moves:
+            env.fail(f"wear-leveling move of superblock {moves[0][1]} at cycle {moves[0][0]} "
+                     f"with the pool held at or below GC_LOW")
+        env.log.info("cycle %d: %d greedy victims and no wear-leveling move with the pool at "
+                     "GC_LOW", env.cycle, victims.greedy_since(low_from))
+
+        # Pool above GC_LOW: moves start, each after WL_INTERVAL greedy victims
+        low = reset_thresholds(env.geometry)["gc_low"]
+        await env.configure(gc_low=low)
+        high_from = env.cycle
+        wanted = min(3, len(cold))
+        while len([move for move in victims.moves() if move[0] >= high_from]) < wanted:
+            if victims.greedy_since(high_from) > (wanted + 1) * (interval + 1):
+                env.fail(f"only {len(victims.moves())} wear-leveling moves in "
+                         f"{victims.greedy_since(high_from)} greedy victims with the pool "
+                         f"above GC_LOW {low}")
+            await hot_round(env)
+        await hot_round(env)
+
+        # Each move after at least WL_INTERVAL greedy victims, and host data programmed
+        # throughout it
+        order = [entry for entry in victims.order if entry[0] >= high_from]
+        greedy = interval
+        for cycle, sb, is_cold in order:
+            if not is_cold:
+                greedy += 1
+                continue
+            if greedy < interval:
+                env.fail(f"wear-leveling move of superblock {sb} at cycle {cycle} after only "
+                         f"{greedy} greedy victims, WL_INTERVAL is {interval}")
+            greedy = 0
+            end = victims.gc_reads.get(sb)
+            if end is None or end <= cycle:
+                env.fail(f"wear-leveling move of superblock {sb} read no unit")
+            times = [time for time in victims.host_programs if cycle <= time <= end]
+            edges = [cycle] + times + [end]
+            gap = max(later - earlier for earlier, later in zip(edges, edges[1:]))
+            env.log.info("move of superblock %d from cycle %d to %d: %d host programs, longest "
+                         "gap %d cycles", sb, cycle, end, len(times), gap)
+            if not times or 2 * gap > end - cycle:
+                env.fail(f"host data held for {gap} of the {end - cycle} cycles of the "
+                         f"wear-leveling move of superblock {sb}, with the pool above GC_LOW")
+        await env.finish()
+        await env.check_superblock_counts()
     except Exception:
         await env.diagnose()
         raise
