@@ -13,8 +13,6 @@ module cfl_alloc
     parameter bit COLD_STREAM_EN = 1,
     localparam int POOL_COUNT_W = $clog2(SUPERBLOCKS + 1),
     localparam int RETIRE_END_W = $clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1),
-    localparam int CREDIT_ADD_W = $clog2(STREAMS + 1),
-    localparam int CREDIT_SUB_W = $clog2(STREAMS),
     localparam int PAD_UNITS_W = $clog2(MAX_PLANES * UNITS_PER_PAGE + 1)
 ) (
     input  logic                    i_clk,

@@ -10,10 +10,8 @@ module cfl_gc
     parameter int SEG_ENTRIES = 4096,
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
-    localparam int OFFSET_W = PAGE_W + DIE_W + PLANE_W + UNIT_W,
-    localparam int FREE_W = SB_W + 1,
-    localparam int CREDIT_ADD_W = 6,
-    localparam int CREDIT_SUB_W = $clog2(STREAMS + 1)
+    localparam int POOL_COUNT_W = $clog2(SUPERBLOCKS + 1),
+    localparam int RETIRE_END_W = $clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1)
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -29,8 +27,8 @@ module cfl_gc
     input  logic [    ECOUNT_W-1:0] i_sb_closed_ecount,
     input  logic                    i_sb_retire_valid,
     input  logic [        SB_W-1:0] i_sb_retire_sb,
-    input  logic [    OFFSET_W-1:0] i_sb_retire_end,
-    input  logic [      FREE_W-1:0] i_free_count,
+    input  logic [RETIRE_END_W-1:0] i_sb_retire_end,
+    input  logic [POOL_COUNT_W-1:0] i_free_count,
     input  logic [CREDIT_ADD_W-1:0] i_credit_add,
     input  logic [CREDIT_SUB_W-1:0] i_credit_sub,
     output logic                    o_gc_hold_host,
@@ -115,6 +113,7 @@ module cfl_gc
     output logic o_evt_map_loss_cleared
 );
 
+  localparam int OFFSET_W = PPA_W - SB_W;
   localparam int KINDS = 3;
   localparam int KIND_W = $clog2(KINDS);
 
@@ -124,7 +123,6 @@ module cfl_gc
   logic                                  victim_ready;
   logic [        SB_W-1:0]               victim_sb;
   logic [      KIND_W-1:0]               victim_kind;
-  logic [    VCOUNT_W-1:0]               victim_vcount;
   logic [    OFFSET_W-1:0]               victim_end;
   logic [RETIRE_FAILS-1:0]               retire_fail_valid;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
@@ -164,7 +162,6 @@ module cfl_gc
       .i_victim_ready        (victim_ready),
       .o_victim_sb           (victim_sb),
       .o_victim_kind         (victim_kind),
-      .o_victim_vcount       (victim_vcount),
       .o_victim_end          (victim_end),
       .o_retire_fail_valid   (retire_fail_valid),
       .o_retire_fail_group   (retire_fail_group),

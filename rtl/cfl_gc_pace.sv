@@ -3,9 +3,7 @@ module cfl_gc_pace
   import cfl_pkg::*;
 #(
     parameter int DATA_UNITS = 147312,
-    localparam int POOL_W = $clog2(2 ** SB_W + 1),
-    localparam int CREDIT_ADD_W = STREAM_W + PLANE_W + UNIT_W,
-    localparam int CREDIT_SUB_W = STREAM_W
+    localparam int POOL_W = SB_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,

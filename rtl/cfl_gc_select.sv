@@ -6,10 +6,10 @@ module cfl_gc_select
     parameter int PLANES = 4,
     parameter int PAGES = 1152,
     parameter int SUPERBLOCKS = 1024,
-    localparam int POOL_W = $clog2(2 ** SB_W + 1),
+    localparam int POOL_COUNT_W = $clog2(SUPERBLOCKS + 1),
+    localparam int RETIRE_END_W = $clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1),
+    localparam int POOL_W = SB_W + 1,
     localparam int OFFSET_W = PPA_W - SB_W,
-    localparam int CREDIT_ADD_W = STREAM_W + PLANE_W + UNIT_W,
-    localparam int CREDIT_SUB_W = STREAM_W,
     localparam int VICTIM_KINDS = 3,
     localparam int KIND_W = $clog2(VICTIM_KINDS)
 ) (
@@ -30,10 +30,10 @@ module cfl_gc_select
     input logic [    ECOUNT_W-1:0]               i_sb_closed_ecount,
     input logic                                  i_sb_retire_valid,
     input logic [        SB_W-1:0]               i_sb_retire_sb,
-    input logic [    OFFSET_W-1:0]               i_sb_retire_end,
+    input logic [RETIRE_END_W-1:0]               i_sb_retire_end,
     input logic [RETIRE_FAILS-1:0]               i_sb_retire_fail_valid,
     input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_sb_retire_fail_group,
-    input logic [      POOL_W-1:0]               i_free_count,
+    input logic [POOL_COUNT_W-1:0]               i_free_count,
 
     // Pacing
     input  logic [CREDIT_ADD_W-1:0] i_credit_add,
@@ -46,7 +46,6 @@ module cfl_gc_select
     input  logic                                  i_victim_ready,
     output logic [        SB_W-1:0]               o_victim_sb,
     output logic [      KIND_W-1:0]               o_victim_kind,
-    output logic [    VCOUNT_W-1:0]               o_victim_vcount,
     output logic [    OFFSET_W-1:0]               o_victim_end,
     output logic [RETIRE_FAILS-1:0]               o_retire_fail_valid,
     output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
@@ -73,6 +72,16 @@ module cfl_gc_select
   localparam int DATA_UNITS = UNITS - SUMMARY_UNITS;
   localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
   localparam logic [OFFSET_W-1:0] UNITS_END = OFFSET_W'(UNITS);
+
+  // Widen the pool count and the retire end to the internal widths
+  logic [POOL_W-1:0] free_count;
+  logic [OFFSET_W-1:0] retire_end;
+  always_comb begin
+    free_count = '0;
+    free_count[POOL_COUNT_W-1:0] = i_free_count;
+    retire_end = '0;
+    retire_end[RETIRE_END_W-1:0] = i_sb_retire_end;
+  end
 
   // Tree keys carry a leading one for superblocks that are not CLOSED
   localparam int COUNT_KEY_W = VCOUNT_W + 1;
@@ -360,7 +369,7 @@ module cfl_gc_select
       .i_rst_n          (i_rst_n),
       .i_push           (retire_event),
       .i_push_sb        (retire_sb),
-      .i_push_end       (i_sb_retire_end),
+      .i_push_end       (retire_end),
       .i_push_fail_valid(i_sb_retire_fail_valid),
       .i_push_fail_group(i_sb_retire_fail_group),
       .o_head_valid     (retire_head_valid),
@@ -375,9 +384,9 @@ module cfl_gc_select
   // Start GC at the start level, stop it at the stop level between victims
   always_comb begin
     gc_active_nxt = gc_active_r;
-    if (i_free_count <= POOL_W'(i_cfg.gc_start)) begin
+    if (free_count <= POOL_W'(i_cfg.gc_start)) begin
       gc_active_nxt = 1'b1;
-    end else if ((i_free_count >= POOL_W'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
+    end else if ((free_count >= POOL_W'(i_cfg.gc_stop)) && !in_progress_r && !offer_valid_r) begin
       gc_active_nxt = 1'b0;
     end
   end
@@ -451,7 +460,6 @@ module cfl_gc_select
   end
 
   assign o_victim_kind = offer_kind_r;
-  assign o_victim_vcount = offer_vcount_r;
   assign o_victim_end = offer_end_r;
   assign o_retire_fail_valid = offer_fail_valid_r;
   assign o_retire_fail_group = offer_fail_group_r;
@@ -469,7 +477,7 @@ module cfl_gc_select
       .i_credit_add   (i_credit_add),
       .i_credit_sub   (i_credit_sub),
       .i_gc_work      (offer_valid_r || i_engine_busy),
-      .i_free_count   (i_free_count),
+      .i_free_count   (free_count),
       .i_gc_low       (i_cfg.gc_low),
       .o_hold         (o_gc_hold_host)
   );
@@ -535,7 +543,7 @@ module cfl_gc_select
         gc_active_r <= gc_active_nxt;
       end
       wear_due_r <= !wear_root_key[WEAR_KEY_W-1] && (wear_spread > i_cfg.wl_limit) &&
-          (greedy_count_r >= i_cfg.wl_interval) && (i_free_count > POOL_W'(i_cfg.gc_low));
+          (greedy_count_r >= i_cfg.wl_interval) && (free_count > POOL_W'(i_cfg.gc_low));
       if (probe_load) begin
         probe_valid_r <= 1'b1;
       end else if (probe_grant) begin
@@ -711,7 +719,7 @@ module cfl_gc_select
       {
         o_victim_sb,
         o_victim_kind,
-        o_victim_vcount,
+        offer_vcount_r,
         o_victim_end,
         o_retire_fail_valid,
         o_retire_fail_group
@@ -740,8 +748,8 @@ module cfl_gc_select
 
   a_greedy_vcount :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_victim_vcount <= DATA_UNITS_COUNT)
-  else $error("cfl_gc_select: victim count %0d past the data units", o_victim_vcount);
+      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> offer_vcount_r <= DATA_UNITS_COUNT)
+  else $error("cfl_gc_select: victim count %0d past the data units", offer_vcount_r);
 
   a_fails_only_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -757,7 +765,7 @@ module cfl_gc_select
   logic pool_above_low_r;
 
   always_ff @(posedge i_clk) begin
-    pool_above_low_r <= i_free_count > POOL_W'(i_cfg.gc_low);
+    pool_above_low_r <= free_count > POOL_W'(i_cfg.gc_low);
   end
 
   a_wear_gated :

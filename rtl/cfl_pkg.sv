@@ -55,6 +55,8 @@ package cfl_pkg;
   localparam int VCOUNT_W = 18;
   localparam int ECOUNT_W = 16;
   localparam int STREAMS = 4;
+  localparam int CREDIT_ADD_W = $clog2(STREAMS + 1);
+  localparam int CREDIT_SUB_W = $clog2(STREAMS);
   localparam int STREAM_W = 2;
   localparam int AMOUNT_W = 3;
 

@@ -220,13 +220,10 @@ module cfl_top
   logic        [   VCOUNT_W-1:0] vcount;
   logic                          vquery_valid;
   logic        [       SB_W-1:0] vquery_sb;
-  // Count answers wait for the collector to ask
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                          vquery_ready;
   logic                          vanswer_valid;
   logic        [       SB_W-1:0] vanswer_sb;
   logic        [   VCOUNT_W-1:0] vanswer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                          gc_hold_host;
   logic                          gc_pad;
   logic                          reloc_valid;
@@ -239,11 +236,6 @@ module cfl_top
   sb_release_t                   release_sb;
   logic                          clear_count_valid;
   logic        [       SB_W-1:0] clear_count_sb;
-  // The allocator takes the count query once it answers it
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          vquery_valid;
-  logic        [       SB_W-1:0] vquery_sb;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                          gc_active;
   logic                          sweep_done_gc;
   logic                          evt_prog_gc;
@@ -418,15 +410,11 @@ module cfl_top
   logic [$clog2(SUPERBLOCKS + 1)-1:0] free_count;
   logic [$clog2(SUPERBLOCKS + 1)-1:0] retired_count;
   logic [$clog2(PAGES * DIES * PLANES * UNITS_PER_PAGE + 1)-1:0] sb_retire_end;
-  logic [$clog2(STREAMS + 1)-1:0] credit_add;
-  logic [$clog2(STREAMS)-1:0] credit_sub;
+  logic [CREDIT_ADD_W-1:0] credit_add;
+  logic [CREDIT_SUB_W-1:0] credit_sub;
   logic [$clog2(MAX_PLANES * UNITS_PER_PAGE + 1)-1:0] evt_prog_pad_units;
-
-  // Failed die groups of a retired superblock, which the collector does not take yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RETIRE_FAILS-1:0] sb_retire_fail_valid;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] sb_retire_fail_group;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Superblock allocator
   cfl_alloc #(
@@ -534,10 +522,6 @@ module cfl_top
       .o_evt_prog_gc         (evt_prog_gc)
   );
 
-  // Ask no count query until the collector sends one
-  assign vquery_valid = 1'b0;
-  assign vquery_sb    = '0;
-
   // Flash scheduler
   cfl_fsch #(
       .DIES          (DIES),
@@ -595,14 +579,6 @@ module cfl_top
       .o_srd_done        (srd_done)
   );
 
-  // Failed die groups of a retired superblock
-  logic [RETIRE_FAILS-1:0]               sb_retire_fail_valid;
-  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] sb_retire_fail_group;
-
-  // Tie off the failed die groups until the allocator reports them
-  assign sb_retire_fail_valid = '0;
-  assign sb_retire_fail_group = '0;
-
   // Garbage collector
   cfl_gc #(
       .DIES              (DIES),
@@ -612,8 +588,7 @@ module cfl_top
       .USER_LBAS         (USER_LBAS),
       .SEG_ENTRIES       (SEG_ENTRIES),
       .SEGMENTS          (SEGMENTS),
-      .MAP_PAGE_UNITS    (MAP_PAGE_UNITS),
-      .LOCAL_COUNT_ANSWER(1'b1)
+      .MAP_PAGE_UNITS    (MAP_PAGE_UNITS)
   ) u_gc (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -645,11 +620,11 @@ module cfl_top
       .o_clear_count_valid   (clear_count_valid),
       .o_clear_count_sb      (clear_count_sb),
       .o_vquery_valid        (vquery_valid),
-      .i_vquery_ready        (1'b0),
+      .i_vquery_ready        (vquery_ready),
       .o_vquery_sb           (vquery_sb),
-      .i_vanswer_valid       (1'b0),
-      .i_vanswer_sb          ('0),
-      .i_vanswer_count       ('0),
+      .i_vanswer_valid       (vanswer_valid),
+      .i_vanswer_sb          (vanswer_sb),
+      .i_vanswer_count       (vanswer_count),
       .o_grd_valid           (grd_valid),
       .i_grd_ready           (grd_ready),
       .o_grd                 (grd),
@@ -730,8 +705,8 @@ module cfl_top
       .i_flash_live            (flash_live),
       .i_read_only             (read_only),
       .i_map_loss              (map_loss),
-      .i_free_count            (free_count[$clog2(SUPERBLOCKS+1)-1:0]),
-      .i_retired_count         (retired_count[$clog2(SUPERBLOCKS+1)-1:0]),
+      .i_free_count            (free_count),
+      .i_retired_count         (retired_count),
       .i_gc_active             (gc_active),
       .i_key_state             ('0),
       .i_gen_exhausted         (1'b0),
