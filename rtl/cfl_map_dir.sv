@@ -125,9 +125,11 @@ module cfl_map_dir
     ram_we    = 1'b0;
     ram_addr  = '0;
     ram_wdata = '0;
-    if (!sweep_done_r) begin
-      // Hold the sweep in reset, where its address is not yet known
-      ram_en   = i_rst_n;
+    if (!i_rst_n) begin
+      // Leave the RAM idle in reset, where every register may still hold
+      // its start value and an address can be past the directory
+    end else if (!sweep_done_r) begin
+      ram_en   = 1'b1;
       ram_we   = 1'b1;
       ram_addr = sweep_addr_r;
     end else if (update_state_r == UPDATE_WRITE) begin
