@@ -37,6 +37,7 @@ UNMAPPED = -1
 # A run stops once it has programmed this many units at this write amplification
 RUNAWAY_UNITS = 50_000
 RUNAWAY_WA = 20
+RATIO_RUNAWAY_WA = 200
 
 
 @dataclass
@@ -274,7 +275,7 @@ class DriveModel:
                          "gc_written_units": 0, "cache_overruns": 0}
         self.pool_low = len(self.pool)
         self.pool_samples = []
-        self.runaway = True
+        self.runaway = RUNAWAY_WA
         self.window_start = None
         self.pad_reasons = {}
         self._ensure_erase_ahead()
@@ -318,11 +319,11 @@ class DriveModel:
 
             # A runaway write amplification means GC can no longer keep up
             programmed = sum(self.programmed) - start_programmed
-            if self.runaway and programmed > RUNAWAY_UNITS and \
-                    programmed > RUNAWAY_WA * max(1, self.host_written - start_host):
+            if programmed > RUNAWAY_UNITS and \
+                    programmed > self.runaway * max(1, self.host_written - start_host):
                 raise ModelStall(f"cycle {self.now}: {programmed} units programmed for "
                                  f"{self.host_written - start_host} host units, write "
-                                 f"amplification above {RUNAWAY_WA}; " + self.describe())
+                                 f"amplification above {self.runaway}; " + self.describe())
         if self.host_written < self.host_limit and not self._phase_ended():
             raise ModelStall(f"cycle {self.now}: no events left with {self.host_written} "
                              f"of {self.host_limit} host units written; " + self.describe())
@@ -1257,7 +1258,7 @@ def run_ratio_model(seed=1, drive_writes=3.0, window_writes=1.0, settings=None, 
     """Random writes at the ratio geometry at zero latency; returns the window's figures."""
     geometry = ratio_geometry()
     model = DriveModel(geometry, settings, scale=0.0)
-    model.runaway = False
+    model.runaway = RATIO_RUNAWAY_WA
     workload = random_workload(geometry, seed)
     started = time.time()
     model.run(workload, 10 ** 9, stop_phase=1)
@@ -1265,23 +1266,40 @@ def run_ratio_model(seed=1, drive_writes=3.0, window_writes=1.0, settings=None, 
     warmup = int(drive_writes * geometry.user_lbas)
     step = geometry.user_lbas // 16
     done = 0
-    while done < warmup:
-        model.run(workload, min(step, warmup - done))
-        done += min(step, warmup - done)
-        log(f"{done} random writes: {model.counters['victims']} victims, pool "
-            f"{len(model.pool)}, lowest {model.pool_low}, {time.time() - started:.0f} s")
-    waits_before = model.counters["host_sb_waits"]
-    model.start_window()
-    model.run(workload, int(window_writes * geometry.user_lbas))
+    result = {"stall": None}
+    try:
+        _ratio_phases(model, workload, warmup, step, window_writes, started, log, result)
+    except ModelStall as stall:
+        result["stall"] = str(stall)
+        log(f"the model stops: {stall}")
     model.check()
-    result = model.window()
+    result.update(model.window())
     result["run_seconds"] = time.time() - started
     result["geometry"] = geometry
     result["settings"] = model.settings
     result["data_units"] = model.data_units
     result["pool_lowest_ever"] = model.pool_low
-    result["host_sb_waits_before"] = waits_before
+    result["pads"] = dict(model.pad_reasons)
+    result["host_sb_waits_total"] = model.counters["host_sb_waits"]
     return result
+
+
+def _ratio_phases(model, workload, warmup, step, window_writes, started, log, result):
+    geometry = model.geometry
+    done = 0
+    while done < warmup:
+        model.start_window()
+        model.run(workload, min(step, warmup - done))
+        done += min(step, warmup - done)
+        part = model.window()
+        log(f"{done} random writes: {model.counters['victims']} victims, write amplification "
+            f"{part['wa']:.2f}, pool {len(model.pool)} (lowest {part['pool_min']}, mean "
+            f"{part['pool_mean']:.1f}), host waits for a superblock "
+            f"{model.counters['host_sb_waits']}, {time.time() - started:.0f} s")
+    result["host_sb_waits_before"] = model.counters["host_sb_waits"]
+    model.start_window()
+    log("window starts")
+    model.run(workload, int(window_writes * geometry.user_lbas))
 
 
 def format_result(result):
@@ -1306,6 +1324,7 @@ def format_ratio_result(result):
     settings = result["settings"]
     counters = result["counters"]
     victims = max(1, counters["victims"])
+    waits = result["host_sb_waits_total"]
     written = counters["gc_written_units"] + geometry.map_page_units * counters["gc_writebacks"]
     lines = [
         f"geometry: {geometry.dies} dies x {geometry.planes} planes, {geometry.pages} pages, "
@@ -1328,12 +1347,16 @@ def format_ratio_result(result):
         f"commits evicted {geometry.map_page_units * counters['gc_writebacks'] / victims:.0f})",
         f"map: {counters['writebacks']} writebacks, {counters['map_reads']} map reads, "
         f"{counters['slot_reads']} slot reads, {counters['forced']} forced",
-        f"host waited for a free superblock: "
-        f"{'yes' if counters['host_sb_waits'] or result['host_sb_waits_before'] else 'no'} "
-        f"({result['host_sb_waits_before']} times before the window, "
-        f"{counters['host_sb_waits']} in it)",
+        f"host waited for a free superblock: {'yes' if waits else 'no'} ({waits} times in "
+        f"the whole run)",
+        "pad units by reason: " + ", ".join(f"{reason} {units}"
+                                            for reason, units in result["pads"].items()),
         f"model run time {result['run_seconds']:.0f} s",
     ]
+    if result["stall"]:
+        lines.insert(2, "window: the run stopped before its end, figures since the last "
+                        "progress line or the window start")
+        lines.append(f"stopped: {result['stall']}")
     return "\n".join(lines)
 
 
