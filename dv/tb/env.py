@@ -410,6 +410,19 @@ class CflEnv:
         if self.errors:
             raise TestbenchError(self.errors[0])
 
+    def _flushed_safely(self, signature):
+        """A unit a FLUSH covered is in flash, or was programmed and has since died.
+
+        Data that a later WRITE or UNMAP replaced is dead, and GC may erase it
+        once L2P points elsewhere, so only the programming of such data is
+        checked.
+        """
+        if self.nand.is_durable(signature):
+            return True
+        if self.model.successor(signature) is None:
+            return False
+        return any(event[1] == "programmed" for event in self.nand.history_of(signature))
+
     def fail(self, message):
         text = f"cycle {self.cycle}: {message}"
         self.log.error(text)
@@ -654,7 +667,7 @@ class CflEnv:
                               f"{describe(seen)}, expected {describe(expected)}")
         if cmd.op == HOP_FLUSH:
             missing = [signature for signature in expectation.durable
-                       if not self.nand.is_durable(signature)]
+                       if not self._flushed_safely(signature)]
             if missing:
                 self.fail(f"{command}: FLUSH answered with {len(missing)} of "
                           f"{len(expectation.durable)} acknowledged units not programmed, "
