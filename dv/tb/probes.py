@@ -3,11 +3,11 @@
 # Per-superblock count arrays inside cfl_top, each given as the dotted path of an array
 # indexed by superblock, the lowest bit of the count in an element and the count's width.
 # None means the path is not known yet, and every check that needs it fails.
-VALID_COUNT_PATH = None
+VALID_COUNT_PATH = "u_alloc.u_count.u_count_ram.g_array.mem_r"
 VALID_COUNT_LOW = 0
 VALID_COUNT_WIDTH = 18
-MAP_PAGE_COUNT_PATH = None
-MAP_PAGE_COUNT_LOW = 0
+MAP_PAGE_COUNT_PATH = "u_alloc.u_count.u_count_ram.g_array.mem_r"
+MAP_PAGE_COUNT_LOW = 18
 MAP_PAGE_COUNT_WIDTH = 16
 
 

@@ -16,7 +16,7 @@ def segment_lba(env, segment, offset=0):
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def evict_dirty_miss_waits(dut):
-    """A miss to a segment whose writeback sits alone in the idle GC stream's die group."""
+    """A miss to a segment whose writeback sits alone in the idle map stream's die group."""
     env = CflEnv(dut, test_seed("evict_dirty_miss_waits"), max_cycles=MAX_CYCLES,
                  stall_cycles=20_000)
     await env.start()
@@ -30,15 +30,18 @@ async def evict_dirty_miss_waits(dut):
     if frames < 1:
         env.fail("no writeback streamed when a seventeenth dirty segment was loaded")
 
-    # The miss waits for the writeback, which only a pad can complete
-    reads_before = env.nand.counts["map_reads"]
+    # The writeback waits in an open die group that nothing else fills, so the
+    # miss must be served from its metadata slot, without a pad or a map read
+    counts_before = dict(env.nand.counts)
     await env.run(HOP_READ, segment_lba(env, 0, 4), 4)
-    if env.nand.counts["map_reads"] <= reads_before:
-        env.fail("segment 0 came back without a map page read")
-    if env.nand.counts["map"] < 1:
-        env.fail("the writeback of segment 0 was never programmed")
-    env.log.info("cycle %d: miss to segment 0 served after %d map units and %d pads programmed",
-                 env.cycle, env.nand.counts["map"], env.nand.counts["pad"])
+    for kind, name in (("map_reads", "map page read"), ("pad", "pad unit"), ("map", "map unit")):
+        if env.nand.counts[kind] != counts_before[kind]:
+            env.fail(f"the miss to segment 0 caused {env.nand.counts[kind] - counts_before[kind]} "
+                     f"{name}s, expected none")
+    if env.nand.counts["slot_reads"] <= counts_before["slot_reads"]:
+        env.fail("segment 0 came back without a slot read of its writeback")
+    env.log.info("cycle %d: miss to segment 0 served by %d slot reads, with no pad or map read",
+                 env.cycle, env.nand.counts["slot_reads"] - counts_before["slot_reads"])
     await env.finish()
 
 
