@@ -16,7 +16,7 @@ from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT,
                              REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
                              counter_address, open_streams)
 from model.encodings import (FCK_DONE, FOP_PROGRAM, FOP_READ, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
-                             MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META, SUMMARY_MSLOTS,
+                             OOB_DATA, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META, SUMMARY_MSLOTS,
                              STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
                              Descriptor, HostCommand, HostResponse)
 from model.nand_model import NandModel, Timing
@@ -1039,13 +1039,16 @@ class CflEnv:
         """
         await self.quiesce()
         valid, pages = probes.superblock_counts(self.dut, self.geometry.superblocks)
+        expected_pages = self.nand.map_page_counts()
         lbas_of_slot = {}
         located = {}
         strays = []
 
-        # Map reads, slot reads and erases ahead may go on, but nothing that moves data
+        # Map reads, slot reads, erases ahead and the writebacks of the segments
+        # that the read-back evicts may go on, but nothing that moves data
         def record(op):
-            if op.op == FOP_PROGRAM:
+            if op.op == FOP_PROGRAM and any(
+                    oob.kind == OOB_DATA for beat in op.beats for oob in beat.oobs):
                 strays.append(op.name())
             if op.op != FOP_READ:
                 return
@@ -1088,7 +1091,6 @@ class CflEnv:
         expected_valid = [0] * self.geometry.superblocks
         for sb, _, _, _, _ in located.values():
             expected_valid[sb] += 1
-        expected_pages = self.nand.map_page_counts()
         mismatches = []
         leftover = 0
         for sb in range(self.geometry.superblocks):
