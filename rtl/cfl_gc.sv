@@ -11,10 +11,10 @@ module cfl_gc
     parameter int SEGMENTS = 32768,
     parameter int MAP_PAGE_UNITS = 4,
     parameter bit LOCAL_COUNT_ANSWER = 0,
-    localparam int OFFSET_W = PAGE_W + DIE_W + PLANE_W + UNIT_W,
-    localparam int FREE_W = SB_W + 1,
-    localparam int CREDIT_ADD_W = 6,
-    localparam int CREDIT_SUB_W = $clog2(STREAMS + 1)
+    localparam int OFFSET_W = PPA_W - SB_W,
+    localparam int FREE_W = $clog2(2 ** SB_W + 1),
+    localparam int CREDIT_ADD_W = STREAM_W + PLANE_W + UNIT_W,
+    localparam int CREDIT_SUB_W = STREAM_W
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
