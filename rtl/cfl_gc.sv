@@ -135,11 +135,6 @@ module cfl_gc
 
   assign o_sweep_done = select_sweep_done && engine_sweep_done;
 
-  // The selection does not carry the failed die groups of a retire report
-  // yet, so every retire walk reads each issued die group
-  assign retire_fail_valid = '0;
-  assign retire_fail_group = '0;
-
   cfl_gc_select #(
       .DIES          (DIES),
       .PLANES        (PLANES),
@@ -150,33 +145,35 @@ module cfl_gc
       .SEGMENTS      (SEGMENTS),
       .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
   ) u_select (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg             (i_cfg),
-      .o_sweep_done      (select_sweep_done),
-      .i_vcount_valid    (i_vcount_valid),
-      .i_vcount_sb       (i_vcount_sb),
-      .i_vcount          (i_vcount),
-      .i_sb_closed_valid (i_sb_closed_valid),
-      .i_sb_closed_sb    (i_sb_closed_sb),
-      .i_sb_closed_ecount(i_sb_closed_ecount),
-      .i_sb_retire_valid (i_sb_retire_valid),
-      .i_sb_retire_sb    (i_sb_retire_sb),
-      .i_sb_retire_end   (i_sb_retire_end),
-      .i_free_count      (i_free_count),
-      .i_credit_add      (i_credit_add),
-      .i_credit_sub      (i_credit_sub),
-      .o_gc_hold_host    (o_gc_hold_host),
-      .o_gc_active       (o_gc_active),
-      .o_victim_valid    (victim_valid),
-      .i_victim_ready    (victim_ready),
-      .o_victim_sb       (victim_sb),
-      .o_victim_kind     (victim_kind),
-      .o_victim_vcount   (victim_vcount),
-      .o_victim_end      (victim_end),
-      .i_victim_done     (victim_done),
-      .i_engine_busy     (engine_busy),
-      .o_evt_victim      (o_evt_victim)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (i_cfg),
+      .o_sweep_done       (select_sweep_done),
+      .i_vcount_valid     (i_vcount_valid),
+      .i_vcount_sb        (i_vcount_sb),
+      .i_vcount           (i_vcount),
+      .i_sb_closed_valid  (i_sb_closed_valid),
+      .i_sb_closed_sb     (i_sb_closed_sb),
+      .i_sb_closed_ecount (i_sb_closed_ecount),
+      .i_sb_retire_valid  (i_sb_retire_valid),
+      .i_sb_retire_sb     (i_sb_retire_sb),
+      .i_sb_retire_end    (i_sb_retire_end),
+      .i_free_count       (i_free_count),
+      .i_credit_add       (i_credit_add),
+      .i_credit_sub       (i_credit_sub),
+      .o_gc_hold_host     (o_gc_hold_host),
+      .o_gc_active        (o_gc_active),
+      .o_victim_valid     (victim_valid),
+      .i_victim_ready     (victim_ready),
+      .o_victim_sb        (victim_sb),
+      .o_victim_kind      (victim_kind),
+      .o_victim_vcount    (victim_vcount),
+      .o_victim_end       (victim_end),
+      .o_retire_fail_valid(retire_fail_valid),
+      .o_retire_fail_group(retire_fail_group),
+      .i_victim_done      (victim_done),
+      .i_engine_busy      (engine_busy),
+      .o_evt_victim       (o_evt_victim)
   );
 
   cfl_gc_engine #(
