@@ -15,7 +15,7 @@ from .nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, READ_MULTI_CYCLES, READ_S
 # Streams, in the order they take superblocks from the pool
 HOST, GC, COLD, MAP = range(4)
 STREAM_NAMES = ["host", "gc", "cold", "map"]
-TAKE_ORDER = (GC, MAP, COLD, HOST)
+TAKE_ORDER = (MAP, GC, COLD, HOST)
 
 # Kinds of placed units
 K_HOST, K_RELOC, K_MAP, K_SUMMARY, K_PAD = range(5)
@@ -423,11 +423,8 @@ class DriveModel:
         return self.credit > 0 or len(self.pool) <= self.settings.gc_low
 
     def _gc_has_work(self):
-        victim = self.victim
-        if victim is None:
-            return False
-        return victim.next_group < len(victim.groups) or victim.reading_summary or \
-            victim.unplaced > 0 or victim.forces_unplaced > 0 or victim.reads_out > 0
+        # GC has work from a victim's choice until its release
+        return self.victim is not None
 
     def _place_host(self):
         # Placing can open a superblock, which can start GC and come back here
