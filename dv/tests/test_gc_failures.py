@@ -21,7 +21,7 @@ CTRL_CLEAR_MAP_LOSS = 1 << 1
 CLEAR_POLLS = 20
 ARM_UNITS = 500
 ARM_LIMIT = 6_000
-RUNNING_SCALE = 1 / 1000
+RUNNING_SCALE = 1 / 2000
 RESERVE_SET_PER_SEGMENT = 640
 RESERVE_HANG_CYCLES = 100_000
 
@@ -126,7 +126,8 @@ async def later_group_case(env):
     """Fail a host program while the next die group of its superblock programs on the other die."""
     predicate, found = later_group_running(env)
 
-    # Programs take long enough with scaled flash times that die groups overlap
+    # Scale flash times so that die groups of one page overlap on the two dies, yet the
+    # programs queued behind a failure still leave within the flash model's drain allowance
     await failure_during_gc(env, predicate, "host program with a later die group running",
                             timing=Timing(RUNNING_SCALE))
     later = found[0]
