@@ -9,7 +9,7 @@ from tb.gc_cases import MapPageWatch, bench_geometry
 from tb.traffic import timeout_ns
 
 # A map page here streams four times the beats, and the sweep clears four times the
-# cache, so the cases get a larger cycle budget
+# cache, so the cases get larger cycle budgets and watchdogs
 CYCLE_FACTOR = 4
 
 
@@ -19,6 +19,8 @@ class BenchEnv(CflEnv):
     def __init__(self, dut, seed, **kwargs):
         kwargs.setdefault("geometry", bench_geometry())
         kwargs["max_cycles"] = kwargs.get("max_cycles", 200_000) * CYCLE_FACTOR
+        if kwargs.get("stall_cycles") is not None:
+            kwargs["stall_cycles"] *= CYCLE_FACTOR
         super().__init__(dut, seed, **kwargs)
         self.map_watch = MapPageWatch(self)
 
