@@ -23,6 +23,7 @@ ARM_UNITS = 500
 ARM_LIMIT = 6_000
 RUNNING_SCALE = 1 / 2000
 RESERVE_SET_PER_SEGMENT = 640
+MAP_LOSS_USED_AT_START = 16
 RESERVE_HANG_CYCLES = 100_000
 
 
@@ -373,7 +374,8 @@ async def gc_map_loss(dut):
 
         # Rewrite everything else, so the old superblocks hold only unreachable units, and let
         # GC collect them
-        await env.configure(**early_gc(env.geometry, USED_AT_START))
+        # The whole working set is live, so GC starts where the pool can still rise to
+        await env.configure(**early_gc(env.geometry, MAP_LOSS_USED_AT_START))
         for start in range(0, len(others), 64):
             await env.submit(HOP_WRITE, others[start], 64)
         await env.drain()
