@@ -25,6 +25,8 @@ from model.slots import HostSlotAllocator, SlotStore, data_signature, describe
 from . import probes
 
 CLOCK_PERIOD_PS = 2778
+STATUS_GC_ACTIVE = 1 << 3
+GC_SETTLE_LIMIT = 2_000_000
 
 REGISTER_NAMES = {"gc_start": REG_GC_START, "gc_stop": REG_GC_STOP,
                   "gc_reserve": REG_GC_RESERVE, "wl_limit": REG_WL_LIMIT,
@@ -1037,7 +1039,19 @@ class CflEnv:
         entry. With map_loss a valid count may exceed the L2P's, by the leftover counts
         that LOST entries leave until their superblock is collected.
         """
-        await self.quiesce()
+        # Let GC finish its victim and start no other, so that nothing moves data
+        # while the counts are taken
+        thresholds = {name: await self.read_register(REGISTER_NAMES[name])
+                      for name in ("gc_start", "gc_stop")}
+        await self.configure(gc_start=0, gc_stop=0)
+        start = self.cycle
+        while True:
+            await self.quiesce()
+            if not await self.read_register(REG_STATUS) & STATUS_GC_ACTIVE:
+                await self.quiesce()
+                break
+            if self.cycle - start > GC_SETTLE_LIMIT:
+                self.fail(f"GC still active {GC_SETTLE_LIMIT} cycles after it was told to stop")
         valid, pages = probes.superblock_counts(self.dut, self.geometry.superblocks)
         expected_pages = self.nand.map_page_counts()
         lbas_of_slot = {}
@@ -1109,6 +1123,7 @@ class CflEnv:
         if mismatches:
             self.fail(f"{len(mismatches)} superblock counts differ from the map: "
                       + "; ".join(mismatches[:8]))
+        await self.configure(**thresholds)
 
     async def verify_all(self, lbas=None):
         """Read back LBAs in runs of 256 and compare them with the model."""
