@@ -154,9 +154,10 @@ async def gc_wear_pool_low(dut):
         start = 10
         stop = start + 2
 
-        # GC_LOW at GC_STOP keeps the pool at or below GC_LOW whenever GC picks a victim
+        # GC_LOW at the number of superblocks keeps the pool at or below it whatever GC does
+        held_low = env.geometry.superblocks
         await env.configure(wl_limit=WL_LIMIT, wl_interval=interval, gc_start=start,
-                            gc_stop=stop, gc_low=stop)
+                            gc_stop=stop, gc_low=held_low)
         cold = await write_cold(env)
         base = {sb: env.nand.erase_counts[sb] for sb in cold}
         victims = VictimLog(env, cold)
@@ -174,7 +175,7 @@ async def gc_wear_pool_low(dut):
         low_from = env.cycle
         env.log.info("cycle %d: spread above %d after %d rounds (erase counts %d to %d), pool "
                      "held at or below GC_LOW %d", env.cycle, WL_LIMIT, rounds, min(counts),
-                     max(counts), stop)
+                     max(counts), held_low)
 
         # Pool at GC_LOW: greedy victims go on, and no wear-leveling move may start
         while victims.greedy_since(low_from) < 2 * interval + 2:
