@@ -30,11 +30,13 @@ async def evict_dirty_miss_waits(dut):
     if frames < 1:
         env.fail("no writeback streamed when a seventeenth dirty segment was loaded")
 
-    # The writeback waits in an open die group that nothing else fills, so the
-    # miss must be served from its metadata slot, without a pad or a map read
+    # The writeback waits in an open die group, so the miss must be served
+    # from its metadata slot, without a pad or a map read. The writeback that
+    # the miss itself causes may fill that die group when a map page is four
+    # units, so map programs are not counted.
     counts_before = dict(env.nand.counts)
     await env.run(HOP_READ, segment_lba(env, 0, 4), 4)
-    for kind, name in (("map_reads", "map page read"), ("pad", "pad unit"), ("map", "map unit")):
+    for kind, name in (("map_reads", "map page read"), ("pad", "pad unit")):
         if env.nand.counts[kind] != counts_before[kind]:
             env.fail(f"the miss to segment 0 caused {env.nand.counts[kind] - counts_before[kind]} "
                      f"{name}s, expected none")
