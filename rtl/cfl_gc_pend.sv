@@ -142,10 +142,16 @@ module cfl_gc_pend
   logic [$clog2(SMALL_DEPTH+1)-1:0] lost_count;
   logic [GC_PEND_W-1:0] lost_head;
   logic doneq_push;
+  logic doneq_pop;
   logic doneq_empty;
   logic [DONEQ_W-1:0] doneq_head;
-  logic doneq_fail;
   logic [GC_PEND_W:0] doneq_count;
+  logic done_take;
+  logic done_load;
+  logic done_bypass;
+  logic done_valid_r;
+  logic [DONEQ_W-1:0] done_head_r;
+  logic done_fail;
 
   // Table read stage
   logic [SOURCES-1:0] eligible;
@@ -344,8 +350,16 @@ module cfl_gc_pend
       .o_count    (lost_count)
   );
 
-  // Queue program results, which arrive without a ready and at most one per tag
-  assign doneq_push = evt_done;
+  // Queue program results, which arrive without a ready and at most one per
+  // tag. The head is held in a register so that the table read address does
+  // not come through the queue's read mux. A result goes straight to the
+  // head register when the queue behind it is empty, so it is seen in the
+  // same cycle as before and the queue order is kept.
+  assign done_take   = select_valid && (select == SRC_DONE);
+  assign done_load   = !done_valid_r || done_take;
+  assign doneq_pop   = done_load && !doneq_empty;
+  assign done_bypass = done_load && doneq_empty && evt_done;
+  assign doneq_push  = evt_done && !done_bypass;
 
   cfl_gc_fifo #(
       .DEPTH(TAG_COUNT),
@@ -355,13 +369,29 @@ module cfl_gc_pend
       .i_rst_n    (i_rst_n),
       .i_push     (doneq_push),
       .i_push_data({i_reloc_evt.tag, i_reloc_evt.fail}),
-      .i_pop      (select_valid && (select == SRC_DONE)),
+      .i_pop      (doneq_pop),
       .o_head     (doneq_head),
       .o_empty    (doneq_empty),
       .o_count    (doneq_count)
   );
 
-  assign doneq_fail = doneq_head[0];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else if (done_load) begin
+      done_valid_r <= doneq_pop || done_bypass;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (doneq_pop) begin
+      done_head_r <= doneq_head;
+    end else if (done_bypass) begin
+      done_head_r <= {i_reloc_evt.tag, i_reloc_evt.fail};
+    end
+  end
+
+  assign done_fail = done_head_r[0];
 
   // Pick one queue a cycle, round robin, whose output has room
   assign reloc_credit = (int'(reloc_count) + int'(rd_valid_r && (rd_op_r == OP_RELOC))) < OUT_DEPTH;
@@ -371,7 +401,7 @@ module cfl_gc_pend
       OUT_DEPTH;
   assign eligible[SRC_RELQ] = !relq_empty && reloc_credit;
   assign eligible[SRC_LOST] = !lost_empty && cas_credit;
-  assign eligible[SRC_DONE] = !doneq_empty && (doneq_fail ? reread_credit : cas_credit);
+  assign eligible[SRC_DONE] = done_valid_r && (done_fail ? reread_credit : cas_credit);
 
   always_comb begin
     logic [ SOURCES-1:0] rotated;
@@ -397,8 +427,8 @@ module cfl_gc_pend
       select_tag = lost_head;
       select_op  = OP_LOST;
     end else if (select == SRC_DONE) begin
-      select_tag = doneq_head[DONEQ_W-1-:GC_PEND_W];
-      select_op  = doneq_fail ? OP_REREAD : OP_CAS;
+      select_tag = done_head_r[DONEQ_W-1-:GC_PEND_W];
+      select_op  = done_fail ? OP_REREAD : OP_CAS;
     end
   end
 
@@ -759,9 +789,9 @@ module cfl_gc_pend
   assign o_evt_relocation = evt_relocation_r;
   assign o_evt_cas_fail = evt_cas_fail_r;
 
-  assign o_idle = tag_all && relq_empty && lost_empty && doneq_empty && !rd_valid_r &&
-      reloc_empty && cas_empty && reread_empty && !slot_free_valid_r && (active_r == '0) &&
-      !commit_active_r && commit_empty && (cas_out_r == '0);
+  assign o_idle = tag_all && relq_empty && lost_empty && doneq_empty && !done_valid_r &&
+      !rd_valid_r && reloc_empty && cas_empty && reread_empty && !slot_free_valid_r &&
+      (active_r == '0) && !commit_active_r && commit_empty && (cas_out_r == '0);
 
   // Report that no read unit is on its way to the allocator
   assign o_reloc_idle = relq_empty && reloc_empty && !(rd_valid_r && (rd_op_r == OP_RELOC));
@@ -850,7 +880,8 @@ module cfl_gc_pend
   else $error("cfl_gc_pend: victim started with a group still open");
 
   a_doneq_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(doneq_count) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(doneq_count) + int'(done_valid_r) <= $countones(
       ~in_alloc_r
   ))
   else $error("cfl_gc_pend: more program results queued than tags");
@@ -873,8 +904,24 @@ module cfl_gc_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     select_valid |-> (select == SRC_RELQ) ? reloc_credit :
                      ((select == SRC_LOST) ? cas_credit :
-                      (doneq_fail ? reread_credit : cas_credit)))
+                      (done_fail ? reread_credit : cas_credit)))
   else $error("cfl_gc_pend: table read with no room for its result");
+
+  // The head register is filled before the queue behind it
+  a_done_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_valid_r |-> doneq_empty)
+  else $error("cfl_gc_pend: program results queued behind an empty head register");
+
+  a_done_bypass_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_bypass |-> doneq_count == '0)
+  else $error("cfl_gc_pend: program result passed the queue while it held others");
+
+  // A tag is read from the tables only while it is allocated, so never in
+  // the cycle its origin entry is written
+  a_origin_read_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    select_valid && tag_alloc |-> select_tag != o_alloc_tag)
+  else $error("cfl_gc_pend: origin of tag %0d read in the cycle it is written", select_tag);
 `endif
 
 endmodule
