@@ -263,7 +263,9 @@ slot's content before that.
 FLUSH takes no CAM entry. It completes once every write-buffer entry
 allocated before the FLUSH was accepted has been programmed and its CAS has
 been answered. Every WRITE acknowledged before the FLUSH was accepted is
-therefore durable when the FLUSH completes. For a WRITE still in flight when
+therefore durable when the FLUSH completes, unless a later WRITE or UNMAP
+of its LBA has replaced it. Replaced data is dead, and GC may erase it once
+L2P points elsewhere, so it has only been programmed. For a WRITE still in flight when
 the FLUSH is accepted the outcome is free: some, all or none of its units
 may be covered. A FLUSH with no such entry completes at once.
 
@@ -676,8 +678,10 @@ to be padded, in whichever stream it is: a parked read, a flush, a
 superblock waiting to close, a GC victim waiting on the programs of its
 relocations or of a forced map writeback, and the map pipeline waiting for
 a free writeback table entry. A miss to a segment whose writeback waits
-for its program fills by SLOT_READ instead (section Map cache). Pad units
-have OOB PAD and point at metadata slot 19.
+for its program fills by SLOT_READ instead (section Map cache). A die group
+asked to be padded takes the units that are ready to be placed in its
+stream first, and pad units only while none is ready. Pad units have OOB
+PAD and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
@@ -769,8 +773,11 @@ reaches ``GC_STOP``. It takes one victim at a time, chosen in this order:
 3. the CLOSED superblock with the smallest V, lowest index on a tie
    (greedy).
 
-The greedy victims since the last wear-leveling move are counted from zero
-after reset, up to 255. Because a fully live cold superblock frees no space,
+A retirement victim is taken whenever one is queued, whether or not GC is
+active, and no other victim is chosen while one is queued. A victim is
+chosen only while none is in progress, and only once the release of the
+previous victim shows in the free pool level. The greedy victims since the
+last wear-leveling move are counted from zero after reset, up to 255. Because a fully live cold superblock frees no space,
 wear leveling is limited this way so that it never holds host writes for
 long.
 
