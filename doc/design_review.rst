@@ -31,7 +31,7 @@ First review
      - A failed host superblock becomes a GC victim while its earlier CASes wait on map misses, and the CASes land in an erased block.
      - high
      - A superblock is CLOSED, and a candidate, only when every placed unit is programmed and its CAS answered.
-     - ``test_gc_failures.gc_host_program_fail_with_misses``; the CLOSED rule is asserted in the allocator (failing, see the known-issues list)
+     - ``test_gc_failures.gc_host_program_fail_with_misses``; the CLOSED rule is asserted in the allocator
    * - R3
      - A dirty segment is evicted into the idle GC stream's partial die group, and a miss to it waits for a program that never comes.
      - high
@@ -56,7 +56,7 @@ First review
      - A read resolves a PPA in a victim, waits in a full queue, and the victim is erased under it.
      - medium
      - A read joins the read epoch in the cycle its PPA is resolved, and the erase waits for the old epoch.
-     - ``test_gc_read_erase.gc_read_erase`` (failing, see the known-issues list)
+     - ``test_gc_read_erase.gc_read_erase``
    * - R8
      - Unordered GC liveness lookups and unpaired reads use far more than 5% of die time.
      - high
@@ -76,17 +76,17 @@ First review
      - A program failure in the die group that holds the summary leaves the superblock unwalkable.
      - high
      - A superblock closed by a failure is walked by OOB, not by its summaries.
-     - ``test_gc_failures.gc_summary_program_fail`` (failing, see the known-issues list)
+     - ``test_gc_failures.gc_summary_program_fail``
    * - R12
      - Retirements leave a pool that never exceeds the reserve, and writes hang before read-only mode.
      - high
      - Read-only mode starts by the capacity rule of the specification, section Placement.
-     - ``test_gc_failures.gc_erase_fail_read_only`` (failing, see the known-issues list)
+     - ``test_gc_retire.gc_erase_fail_read_only``
    * - R13
      - A map page read failure leaves valid counts that nothing can reach.
      - high
      - A sticky map-loss flag lets a walked victim be erased with its leftover count cleared.
-     - ``test_gc_failures.gc_map_loss``
+     - ``test_gc_retire.gc_map_loss``
    * - R14
      - Late completions and map beats from before a reset match new operations.
      - high
@@ -118,12 +118,12 @@ time.
      - At full size, GC of randomly written data uses more space than it frees until writes hang. A summary group's 1,023 LBAs fall in about 1,007 of 32,768 segments with 16 cached, so nearly every relocation CAS dirties another segment, whose eviction writes a 4-unit map page into the GC stream. Each live unit then costs 5 units, the reserve runs out in mid-victim, GC superblocks end up one fifth live data, and the credit holds the host.
      - high
      - Map pages go to a map stream of their own, pacing holds the host at or below ``GC_LOW``, relocations commit grouped by segment, and the reserve is 2 + ``MAP_PAGE_UNITS`` superblocks (specification, sections Placement and Garbage collection and pacing).
-     - drive-model run at the product's ratios, ``make drive_ratios`` (planned); ``test_map4.map4_gc_steady`` (planned)
+     - drive model at the product's ratios, ``make drive-model``, which still finds no steady state (see the known-issues list); ``test_map4_gc.map4_gc_steady``
    * - S2
      - A program failure places again units of a later die group whose program is still running. That program completes, the integrator frees and refills its slots, and the second program stores foreign data under the old LBA.
      - high
      - After a failure the block waits for every issued program of the superblock, and places again only the failed and never-issued die groups (specification, section Failures).
-     - ``test_gc_failures.gc_program_fail_later_group`` (planned), ``test_gc_failures.gc_host_program_fail_with_misses``, ``test_gc_failures.gc_program_fail_mid_stripe`` (failing, see the known-issues list)
+     - ``test_gc_failures.gc_program_fail_later_group_running``, ``test_gc_failures.gc_host_program_fail_with_misses``, ``test_gc_failures.gc_program_fail_mid_stripe``
    * - S3
      - A signed UNMAPPED entry, whose PPA field is 0, passes every check of a host-mapped read, which reads PPA 0 and returns the data of LBA 0 from before the unmap.
      - high
@@ -133,12 +133,12 @@ time.
      - A 4-unit map page is split across two superblocks, and GC erases the half that the second superblock's count does not cover.
      - high
      - A map page fills one plane page that holds no summary offset (specification, section Placement).
-     - ``test_map4.map4_gc_steady``, ``test_map4.map4_evict`` (planned)
+     - ``test_map4_gc.map4_gc_steady``, ``test_map4_host.map4_evict_all_segments``, and the map page placement check of every GC test
    * - S5
      - Wear leveling holds host writes for as long as any cold superblock is over the limit, because a fully live cold victim removes no credit. At full size 600 cold superblocks take about an hour.
      - medium
      - At most one wear-leveling move every ``WL_INTERVAL`` greedy victims, only with the pool above ``GC_LOW``, and its V stays out of the credit.
-     - ``test_gc_wear.gc_wear`` (failing, see the known-issues list), ``test_gc_wear.gc_wear_near_low`` (planned)
+     - ``test_gc_wear.gc_wear``, ``test_gc_wear.gc_wear_pool_low`` (failing, see the known-issues list)
    * - S6
      - After a reset the epoch and generation restart and the same key can be loaded again, so a map entry signed before the reset verifies again and returns data from before the reset, which the flash still holds.
      - high
@@ -164,22 +164,22 @@ way, by a reviewer who had only the requirements and the changed plan.
      - At full size a half-live data victim causes about 4V map units through its CASes, which add more credit than its relocations remove. The host is held for the whole victim, the victim takes 2.5 superblocks to free one, nearly empty map victims then give all their space to the host, and the host ends up waiting at the reserve.
      - high
      - Host placement also waits while GC has work and the pool holds ``GC_LOW`` or fewer superblocks (reset value ``GC_RESERVE`` + 1 + ``MAP_PAGE_UNITS``).
-     - ``make drive_ratios`` (planned); the free-superblock check of ``test_gc_steady.gc_steady``
+     - ``make drive-model``; the free-superblock check of ``test_gc_steady.gc_steady`` and the reserve watch of ``test_write_target.write_target`` (failing, see the known-issues list)
    * - M2
      - Map pages counted in the valid count break the rule that a valid count equals the L2P entries pointing into its superblock, for every map superblock.
      - medium
      - Each superblock keeps a map page count beside its valid count, and V is the valid count plus ``MAP_PAGE_UNITS`` times the map page count.
-     - count check of both counts of every superblock at the end of every GC test (planned)
+     - the check of both counts of every superblock at the end of every GC test
    * - M3
      - A wear-leveling or retirement victim frees no space and leaves the credit at zero, so the host runs unpaced, the pool falls two superblocks, and the host waits for a free superblock with the reserve intact.
      - medium
      - Wear leveling starts only with the pool above ``GC_LOW``, and the pool term holds the host after it.
-     - ``test_gc_wear.gc_wear_near_low``, ``test_gc_failures.gc_retire_at_reserve`` (planned)
+     - ``test_gc_wear.gc_wear_pool_low`` (failing, see the known-issues list), ``test_gc_retire.gc_retire_at_reserve``
    * - M4
      - At the test geometry most misses hit a segment whose writeback waits in the map stream's open die group. Each asks for a pad, map die groups carry about 3.3 pages of 8, and about 30% of misses wait a program time, so write amplification depends on flash timing.
      - medium
      - A miss to a segment whose writeback is in flight fills from the writeback's metadata slot by a SLOT_READ, without a die access and without a pad. The protocol model checks the slot read first.
-     - ``test_evict.evict_slot_read_program_held`` (planned); ``make model`` with the slot read (planned)
+     - ``test_gc_slot_read.slot_read_program_held``, ``test_gc_slot_read.slot_read_partial_group``, ``test_evict.evict_dirty_miss_waits``; ``make model`` with the slot read (P7, P8)
    * - M5
      - At the test geometry the liveness checks and the commits each load every segment of a group, in the same order, so GC reads, map loads and host misses take about 8% of die time against a budget of 5%.
      - medium
@@ -234,3 +234,13 @@ the map unit testbench.
      - high
      - The collector's waits and forced copies are padded.
      - ``test_map_murphi.gc_wait_on_writeback_pads``
+   * - P7
+     - A writeback's program completes and frees its table entry, and with it the metadata slot, while a slot read of that slot is still outstanding, so the fill reads a reused slot.
+     - high
+     - A writeback table entry and its metadata slot are freed only once the program is done, the directory updated and no slot read of it outstanding.
+     - ``test_map_murphi.slot_held_for_slot_read``
+   * - P8
+     - A segment filled by a slot read is dirtied by a CAS and evicted while its first writeback is still in flight, so two writebacks of one segment race for the directory.
+     - high
+     - A dirty slot whose segment has a writeback in flight is never a victim.
+     - ``test_map_murphi.refilled_segment_kept_dirty``

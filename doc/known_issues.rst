@@ -12,33 +12,24 @@ The test cases below fail on the current design. They stay in the suite,
 and ``make test`` reports them apart from the other failures, so that they
 do not fail the run.
 
-* ``test_gc_read_erase.gc_read_erase``: a superblock is erased while it
-  still holds acknowledged data that was never relocated (an LBA written
-  once, programmed into superblock 0 and read back as missing by the final
-  FLUSH check). This is known data loss under garbage collection, and its
-  cause has not been found yet.
-* ``test_gc_failures.gc_program_fail_mid_stripe``,
-  ``test_gc_failures.gc_summary_program_fail`` and
-  ``test_gc_failures.gc_host_program_fail_with_misses``: the walk of a
-  superblock retired after a program failure reads the die group whose
-  program failed. The specification says that walk skips the failed die
-  group, so the testbench fails the test for each such read, although every
-  other check of these tests passes. The allocator's retire
-  report gives only the end of the issued die groups, not which of them
-  failed.
-* ``test_gc_failures.gc_erase_fail_read_only``: while erase failures retire
-  superblocks and the pool is held near the reserve, a superblock is erased
-  while it still holds acknowledged data that was never relocated (105 units
-  found missing by the final FLUSH check). This is known data loss, like
-  ``gc_read_erase`` above, and its cause has not been found yet.
-* ``test_write_target.write_target``: host writes stop during the second
-  fill, before the measured window. The pool is empty, GC is active, 31
-  writes wait for 200,000 cycles and the flash side is idle. By then the
-  design had programmed about seven times the pad units that the drive
-  model predicts for the same point, and those pads used up the pool.
-* ``test_gc_wear.gc_wear``: with ``WL_LIMIT`` at 2 and erase counts up to
-  30, the cold superblocks are never chosen as wear-leveling victims, so
-  wear leveling does not happen. The cause has not been found yet.
+* ``test_write_target.write_target``: the second fill stops at cycle
+  1,361,751, before the measured window. The pool is at the reserve (3),
+  288 accepted host units wait in no program and no host program has left
+  for 49,090 cycles, so the host stream waits for a free superblock while
+  the reserve is intact. The pool term holds the host only while GC has a
+  victim, and between two victims the host stream fills its open superblock
+  and finds the pool at the reserve. The drive model's pool also falls to
+  the reserve on this workload.
+* ``test_gc_wear.gc_wear_pool_low``: in its second phase the host places no
+  data for 2,414 of the 4,168 cycles of a wear-leveling move while the pool
+  is above ``GC_LOW``, where the test allows at most half of the move. The
+  cause has not been found.
+* ``test_gc_race.gc_race`` and ``test_map4_gc.map4_gc_race``: the test
+  passes its 2,500,000-cycle watchdog with the design still making progress
+  (16,612 commands accepted by cycle 2,160,000). The test starts GC with
+  eight superblocks used, so the early victims are nearly fully live and
+  the placement credit lets the host place about one unit for each
+  relocation. No check of the test had failed when the watchdog fired.
 
 Missing features
 ----------------
@@ -48,7 +39,10 @@ Missing features
   ``HOST_MAP_EN`` set, EXPORT and DEACTIVATE answer UNSUPPORTED, the staged
   key and nonce are never used, and ``STATUS`` shows the key state as
   rotating after a write of ``CTRL.ROTATE`` because nothing takes the
-  request.
+  request. The rules of the second review's cases on the host-held map (an
+  entry whose kind is not MAPPED falls back with reason TYPE, and the nonce
+  that keeps entries from before a reset from verifying) are in the
+  specification and the test plan only.
 * The counters of the host-held map fallbacks other than the disabled
   reason count nothing, because their events cannot happen yet.
 * Line and branch coverage and formal proofs are not set up yet. They join
@@ -58,54 +52,51 @@ Missing features
 Missed targets and timing
 -------------------------
 
+* The random-write throughput and write-amplification target of the
+  requirements is not measured, because ``make test_write_target`` stops
+  before its window (see failing tests above). The drive model itself
+  predicts a miss on this workload: write amplification 1.656 and host
+  throughput 88.6% of the program bandwidth divided by write amplification
+  (erase time scaled by pages per block), against the 95% target, because
+  the pool term of pacing holds the host.
+* At the product's map ratios (``make drive-model``), the drive model finds
+  no steady state. After a sequential fill, write amplification is 11.4
+  after 32,768 random writes and 32.7 after 65,536, and then passes 200,
+  with the pool held at ``GC_LOW``. Nearly every relocation CAS loads
+  another segment, the map stream fills with writebacks, and the map
+  victims that follow are mostly live map pages that GC forces out again.
+  The map stream, the pool term and the grouped commits of the plan do not
+  make GC free more than it writes at these ratios. In the same run 16 GC
+  slots, one full-size die group, leave most GC die groups to be padded.
 * The host-mapped read rate and the export time of the requirements are not
   measured, because the host-held map is missing.
-* The random-write throughput and write-amplification target of the
-  requirements is not measured, because ``make test_write_target`` hangs
-  before its window (see failing tests above). The drive model alone, run
-  on the same workload, finds no steady state with relocation CASes sent
-  in program order (write amplification above 20, because each relocation
-  CAS that misses the cache causes a map writeback), and a write
-  amplification of 5.89 at 68.4% of the bandwidth target when they reach
-  the map grouped by segment. Erases alone take about 16% of die time at
-  the test geometry, because the datasheet's 15 ms block erase is long
-  against its 1,900 us program, so the 95% target cannot be met there as
-  the requirements state it. The order of relocation CASes is not yet
-  specified.
-* While GC runs, the host is held for most cycles at the test geometry.
-  Every pad that a map miss asks for in the GC stream adds V to the
-  placement credit, and with 16 cache slots over 24 segments such pads are
-  frequent. This follows the pacing law of the specification, and it keeps
-  host throughput low while GC runs.
-* ``make synth`` at full size (one run, on the design with the garbage
-  collector): the clock of 360 MHz is met with 20 ps to spare by the
-  synthesis tool's layout estimate, but the netlist as written misses by
-  409 ps at 21 endpoints. Every failing path runs through the round-robin
-  search over the 1,024 pending tree walks in ``cfl_gc_select``
-  (``last_r`` to ``lane_sb_r``). No second attempt has been made.
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
 
 Weaknesses
 ----------
 
-* A unit that cannot be read while GC walks a superblock by OOB is counted
-  dead, because its LBA is unknown. Its L2P or directory entry can then keep
-  the victim's count above zero, so the engine clears the leftover count as
-  under map loss, and a later read of that LBA reads an erased or rewritten
-  page and answers INTEGRITY.
-* The garbage-collection tests run for many minutes each in the simulator,
-  so they run on the first simulator only and CI takes about forty minutes.
-* A RAM wrapper's address assertion fired in reset from a random start
-  state in the map unit's directory (fixed there). Other units have not been
-  checked for the same case with many seeds.
-
-Open review cases
------------------
-
-* At full size, GC of randomly written data may write more map pages than it
-  frees (every relocation and every host write to a cold segment dirties a
-  different segment, and each eviction writes a 4-unit map page). This has
-  not been assessed at full size.
-* A 4-unit map page is placed in one whole plane page, but no top-level test
-  runs a geometry with 4-unit map pages.
+* A retire report lists at most four failed die groups of a superblock. If
+  more of its die groups fail, the retirement walk reads the others. No L2P
+  or directory entry points into a failed die group, so such a read costs
+  only die time, but the testbench flags it.
+* The victim choice waits four cycles after a release so that the released
+  superblock shows in the free pool level before the wear-leveling gate
+  reads it. It relies on the allocator counting a release within five
+  cycles. A slower count would make wear leveling stop without any other
+  effect.
+* The allocator closes a superblock without waiting for the directory
+  updates of the map pages programmed in it, which the specification
+  requires. A victim chosen in that window could find a live map page dead.
+  No test has shown it, because the update follows the program completion
+  by a few cycles and a victim's summary read takes longer.
+* The testbench checks both counts of every superblock only at the end of a
+  garbage-collection test, with GC stopped, because it derives the expected
+  counts from a read-back of every LBA.
+* The map unit testbench runs on both simulators in ``make test``, but the
+  map unit changes of the slot read were run on the first simulator only
+  before they landed.
+* The timing margin at full size is small (+24.9 ps on the writeback table
+  to waiter list path in the map unit, +7 ps by the layout estimate). A
+  register on the unit request between the command unit and the map unit
+  made that path worse and was not kept.

@@ -42,23 +42,30 @@ What the block does today, each backed by the tests named in
   else on one LBA, parking of reads on buffered data with padding of its die
   group, busy-tag drops and INVALID answers for illegal commands.
 - A 16-slot segment cache with 8 merging MSHRs, exact LRU replacement, a
-  segment directory, dirty writeback through the metadata out stream and the
-  GC stream, fills from the metadata in stream, a CAS port and the read epoch.
-- Host, GC and cold streams in multi-plane order with a 256-entry write
-  buffer, P2L summaries, padding, a free pool with erase-ahead, valid and
-  erase counts and the read-only rule.
+  segment directory, dirty writeback through the metadata out stream into
+  the map stream, fills from the metadata in stream, slot reads that fill a
+  miss from the metadata slot of its segment's writeback in flight, a CAS
+  port and the read epoch.
+- Host, GC, cold and map streams in multi-plane order with a 256-entry write
+  buffer, P2L summaries, padding, map pages placed whole in one plane page, a
+  free pool with erase-ahead, valid counts, map page counts and erase counts,
+  a count query answered in order with the count changes, and the read-only
+  rule.
 - A flash scheduler with per-die class queues, aging, merged reads,
-  multi-plane programs and erases, zero-fill reads, two-step program
-  completions and the flash-idle rule after reset.
-- A garbage collector with two tournament trees (valid count and erase
-  count), greedy, wear-leveling and retirement victims, summary walks linked
-  by segment, full-page GC reads, relocations committed by CAS against the
-  old PPA, forced map writebacks, read-epoch drain before erase, and pacing
-  by placement credit. It is wired into the top level and runs in the
-  garbage-collection tests, several of which still fail (see below).
-- Program failure recovery in the allocator: the failed superblock is
-  closed and reported for retirement, and the units of failed and unissued
-  die groups are placed again once its issued programs have finished.
+  multi-plane programs and erases, zero-fill reads and slot reads outside the
+  die queues, two-step program completions and the flash-idle rule after
+  reset.
+- A garbage collector with two tournament trees (valid count plus map pages,
+  and erase count) fed by a queue of pending walks, greedy, wear-leveling
+  and retirement victims, summary walks linked by segment, full-page GC
+  reads, relocations committed per summary group by CAS against the old PPA
+  in the reverse of the check order, forced map writebacks, a release judged
+  by a count query, read-epoch drain before erase, and pacing by placement
+  credit and by the pool floor ``GC_LOW``.
+- Program failure recovery: the failed superblock is closed and reported
+  for retirement with its failed die groups, the units of failed and
+  unissued die groups are placed again once its issued programs have
+  finished, and the retirement walk skips the failed die groups.
 - An APB4 register file with the configuration, status, key staging and
   48-bit counters of the specification, and a C header (`sw/cfl_regs.h`).
 
@@ -82,6 +89,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants` |
 | `make model` | the Murphi models of the L2P protocol (outside CI) |
+| `make drive-model` | the drive model alone at the product's map ratios (outside CI) |
 
 The tools, their versions and which of them runs each step are in
 `tools/README.rst`.
@@ -90,12 +98,13 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| data-path and map testbench tests | all pass | `make test` | all pass |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -409 ps at 21 endpoints, all in the GC victim search | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +20 ps (same run) | `make synth` | no negative slack |
-| cells and registers at full size | 458,650 cells, 105,279 registers, 203 memory macros | `make synth` | |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +24.9 ps, no failing endpoint (worst path from the map's writeback table into its waiter list) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +7 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 483,211 cells, 112,086 registers, 275 memory macros | `make synth` | |
+| random-write throughput and write amplification | not measured: the test stops in its second fill, before the window, because host writes wait for a free superblock with the pool at the reserve | `make test_write_target` | requirements, section Targets |
+| drive model's own prediction for the write target (test geometry, erase time scaled by pages per block) | write amplification 1.656, host throughput 88.6% of program bandwidth divided by write amplification | `make test_write_target` (printed at its start) | at least 95% |
+| drive model at the product's ratios (8 dies, 4 planes, 16,384 segments of 32 entries, 4-unit map pages, 16 cached) | no steady state: write amplification 11.4 after 32,768 random writes, 32.7 after 65,536, then past 200, with the pool never below 10 and no host wait for a free superblock | `make drive-model DRIVE_MODEL_ARGS="--drive-writes 0.75 --window-writes 0.25"` | GC frees more than it writes |
 | host-mapped read rate, export time | not measured (no host-held map) | | requirements, section Targets |
-| random-write throughput and write amplification | not met or not measured, see the known-issues list | `make test_write_target` | requirements, section Targets |
 
 ## Documents
 
