@@ -3,32 +3,22 @@
 import cocotb
 
 from model.cfl_model import REG_CTRL, REG_STATUS
-from model.encodings import (FOP_PROGRAM, HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP,
-                             POOL_HOST, ST_MEDIA_ERROR, ST_OK, ST_READ_ONLY)
-from model.nand_model import Timing
+from model.encodings import (HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP, ST_MEDIA_ERROR,
+                             ST_OK, ST_READ_ONLY)
 from tb.env import Backpressure
 from tb.gc_cases import early_gc, gc_env, read_only_retirements, reset_thresholds
-from tb.gc_traffic import (GcObserver, PacingWatch, PoolWatch, gc_traffic, program_has,
-                           relocation_program, runs_of, spread_lbas, summary_program, wait_cycles)
+from tb.gc_traffic import (GcObserver, PacingWatch, PoolWatch, gc_traffic, runs_of, spread_lbas,
+                           wait_cycles)
 from tb.traffic import test_seed, timeout_ns
+from test_gc_failures import ARM_LIMIT, ARM_UNITS, MAX_CYCLES, host_program
 
-MAX_CYCLES = 1_500_000
-USED_AT_START = 8
-PER_SEGMENT = 48
 STATUS_READ_ONLY = 1 << 2
 STATUS_MAP_LOSS = 1 << 4
 CTRL_CLEAR_MAP_LOSS = 1 << 1
 CLEAR_POLLS = 20
-ARM_UNITS = 500
-ARM_LIMIT = 6_000
-RUNNING_SCALE = 1 / 2000
 RESERVE_SET_PER_SEGMENT = 640
 MAP_LOSS_USED_AT_START = 16
 RESERVE_HANG_CYCLES = 100_000
-
-
-def host_program(op):
-    return program_has(op, pool=POOL_HOST)
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
 async def gc_retire_at_reserve(dut):
