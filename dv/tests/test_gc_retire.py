@@ -20,6 +20,7 @@ RESERVE_SET_PER_SEGMENT = 640
 MAP_LOSS_USED_AT_START = 16
 RESERVE_HANG_CYCLES = 100_000
 
+
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
 async def gc_retire_at_reserve(dut):
     """A retirement victim taken with the pool near the reserve holds no write for a superblock."""
