@@ -1,16 +1,34 @@
 Test plan
 =========
 
-The top-level tests drive ``cfl_top`` at the test geometry through cocotb. A
-Python transaction model, written from the specification alone, predicts
-every response, every read's slot contents and every counter. A NAND model
-sits behind the descriptor and completion ports. It stores each unit's data
+The top-level tests drive ``cfl_top`` through cocotb. A Python transaction
+model, written from the specification alone, predicts every response, every
+read's slot contents and the host and command counters. A NAND model sits
+behind the descriptor and completion ports. It stores each unit's data
 signature, OOB tag and sequence number, sends map pages back on the metadata
 in stream ahead of their completions, and fails the test on any breach of
 the flash interface rules. A drive model follows placement, garbage
 collection, pacing, wear leveling and the map cache unit by unit and
-predicts write amplification. The three models live in ``dv/model`` and
-have their own unit tests there, which you run with ``pytest dv/model``.
+predicts write amplification. The three models live in ``dv/model`` and have
+their own unit tests there, which ``make test-model`` runs with pytest.
+
+The tests run at two geometries, each a shipped configuration of
+``rtl/configs.mk``. The ``test`` configuration is the test geometry. The
+``map4`` configuration keeps its dies and pages and uses the product's
+4-unit map pages, which need 4,096-entry segments.
+
+==================== ========== ==========
+Parameter            ``test``   ``map4``
+==================== ========== ==========
+``DIES``             2          2
+``PLANES``           2          2
+``PAGES``            32         32
+``SUPERBLOCKS``      64         256
+``USER_LBAS``        24,576     98,304
+``SEG_ENTRIES``      1,024      4,096
+``SEGMENTS``         24         24
+``MAP_PAGE_UNITS``   1          4
+==================== ========== ==========
 
 How the tests check the block
 -----------------------------
@@ -19,63 +37,71 @@ A unit's data is a signature of its LBA and a write number that is unique
 over the run, so a stale or foreign read is caught wherever it comes from.
 The testbench writes the signature into the host slot before the WRITE is
 offered, and the NAND model copies the slot when it reports data taken. The
-model applies commands in acceptance order, so the expected contents of a
-read are fixed when it is accepted.
+NAND model writes the slots of a read as it hands over the completion, so a
+response sent ahead of its data is caught too. The transaction model applies
+commands in acceptance order, so the expected contents of a read are fixed
+when it is accepted.
 
 Every test checks the following as it runs:
 
 * the status of every response, and for READ the contents of every slot,
 * that a FLUSH is answered only after every WRITE acknowledged before its
-  acceptance has been programmed,
-* the descriptor rules: pages of a block programmed in order and only after
-  an erase, no read of an erased or unwritten page, at most two operations
-  per die and one program per plane page outstanding, unique operation IDs,
-  beats of one operation back to back, sequence numbers unique, rising on
-  each die and without gaps once the flash side is idle,
+  acceptance has been programmed. Data that a later WRITE or UNMAP replaced
+  passes if it was programmed at some time, because GC may already have
+  erased it,
+* the descriptor rules: addresses in range, pages of a block programmed in
+  order and only after an erase, no read of an erased or unwritten page, at
+  most two operations per die and one program per plane page outstanding,
+  unique operation IDs, beats of one operation back to back, a PROGRAM or
+  ERASE with one beat per plane, sequence numbers unique, rising on each die
+  and without gaps once the flash side is idle,
 * that every programmed unit's OOB matches its slot (the LBA of a DATA unit,
-  a writeback slot for MAP, a summary slot for SUMMARY at the summary
-  offset, the pad slot for PAD),
+  a writeback slot and a segment in range for MAP, a summary slot and its
+  own superblock and group for SUMMARY, the pad slot for PAD), and that
+  SUMMARY units lie at the summary offsets and nowhere else,
 * that every MAPPED entry of a written-back map page points at a unit whose
   OOB is DATA of that LBA,
-* that every map page fills one plane page (``MAP_PAGE_UNITS`` 4) or one
-  unit (``MAP_PAGE_UNITS`` 1) at no summary offset, and that no superblock
-  holds both MAP and DATA units,
-* that a SLOT_READ has the fields of the specification, names as its source
-  a slot whose whole page has been sent on the metadata out stream, and is
-  offered while nothing more is sent into that slot until its completion.
-  The NAND model answers it from its copy of the source slot at once,
+* that every frame on the metadata out stream goes to one writeback or
+  summary slot with the length of its page, and that no metadata slot is
+  streamed again before the program that carries its page has taken it,
+* that a SLOT_READ is one beat with the last bit set and no address, unit
+  mask, sequence number or OOB, from a writeback slot that holds a page
+  streamed since the last reset into an MSHR's slot. The NAND model answers
+  it from its copy of the source slot at once,
 * that every valid and payload holds until its transfer, that no ready or
   valid is high in reset, that ``o_fcomp_ready`` stays high after the sweep,
   and that no descriptor is offered before ``i_flash_idle`` has been seen
   high after a reset,
 * that no superblock gets a PROGRAM offered more than 2,000 cycles after a
-  failed program of it was reported (programs that the scheduler had queued
-  may still leave, and the test logs them), that a superblock retired by a
-  failed program is never erased, and that after a failed erase no die of it
-  is erased again and nothing is programmed in it. A descriptor already
-  offered when a failure arrived may still go out, because a valid must hold
-  until its transfer,
-* that no page whose program failed is read, because a retired superblock
-  is walked through its programmed die groups only. Such a read returns
-  failing units, the test goes on, and the read fails the test at its end.
-  Die groups of a superblock that failed after its first four failed ones
-  are exempt, because the retire report lists only four,
-* that no retired superblock is ever erased,
+  failed program of it was reported and that it is never erased again, and
+  that after a failed erase nothing is programmed in its superblock and no
+  die that the failing erase round reached is erased again. A descriptor
+  offered before a failure was reported may still go out, because a valid
+  must hold until its transfer,
+* that no page whose program failed is read. Such a read returns failing
+  units, the test goes on, and the read fails the test at its end,
 * a cycle budget for the whole test and a limit on cycles without a
   response.
 
-At the end of each test the testbench flushes, checks that the latest data
-of every LBA is in flash, reads back every LBA that was written, compares
-each programmed summary with the units it lists, waits for the flash side to
-stay idle and reads all 29 counters over APB. The model predicts the host,
-command and drop counters. The programmed, erase, failure and map read
-counters must equal what the NAND model saw at the flash ports (for
-``MAP_READS`` the map page READ descriptors, without SLOT_READs), and
-``RETIRED`` the superblocks that failed a program or an erase or that GC
-retired after a walk with unreadable units.
-``MAP_WRITEBACKS`` must lie between the map pages programmed and the pages
-streamed out, because the specification does not say which of the two it
-counts.
+At the end of each test the testbench sends a FLUSH, which must answer OK,
+checks that the latest data of every LBA is in flash, reads back every LBA
+that was written, waits for the flash side to stay idle, compares each
+programmed summary with the units it lists, checks that the sequence numbers
+issued since reset have no gap, and reads all 29 counters over APB. The
+transaction model predicts the host and command counters. The testbench
+counts the unknown completions it sent and the completions and metadata
+beats that the block took before the flash side was live. The programmed,
+erase and failure counters must equal what the NAND model saw at the flash
+ports, and ``RETIRED`` the superblocks that failed a program or an erase
+since reset. ``MAP_READS`` must lie between the map page READ descriptors
+and that number plus the SLOT_READs, and ``MAP_WRITEBACKS`` between the map
+pages programmed and the pages streamed out, because the register table
+leaves open whether a SLOT_READ counts as a map read and whether a writeback
+counts when it is streamed or when it is programmed. Last, ``STATUS`` must
+show the bits of an idle block (with the GC active bit free) and any bit the
+test caused, and ``POOL`` must show the retired superblocks and a free count
+between the usable superblocks less the written ones and the open streams,
+and the usable superblocks.
 
 GC is checked from the ports as far as they show it:
 
@@ -90,327 +116,439 @@ GC is checked from the ports as far as they show it:
   was done, and has succeeded for certain if nothing replaced the data or a
   host read found the copy. Each counter must lie between its certain count
   and that count plus the open cases.
-* ``POOL`` lies between the usable superblocks less the written ones and the
-  open streams, and the usable superblocks.
 
 Random tests use fixed seeds derived from the run's seed and the test name.
-Where a test below names backpressure, the testbench holds the ready of the
-response port, the descriptor port and both output streams low at random,
-and offers commands and completions with random gaps. The simulator starts
-every register of the block from a random value. The flash model runs at
-zero latency unless a test says otherwise.
+Where a test below gives a ready share, the testbench holds the ready of the
+response port, the descriptor port and both output streams high in that
+share of cycles at random, and offers commands and completions in 70% of
+cycles. Both simulators start every register of the block from a random
+value. The flash model runs at zero latency unless a test says otherwise.
 
 The tests of the host data path write fewer than 20,000 units, overwrites
 included, so they finish before GC starts at its reset thresholds. The GC
-tests raise ``GC_START`` and ``GC_STOP`` over APB and write a working set
-with LBAs in every map segment, so that GC collects many victims in a short
-run and every victim touches every segment.
+tests run on the geometry of the configuration that the bench was built
+with. Most of them start GC early, with ``GC_START`` eight superblocks below
+``SUPERBLOCKS`` and ``GC_STOP`` two above ``GC_START``, while ``GC_RESERVE``
+and ``GC_LOW`` keep their reset values (3 and 5 at the test geometry, 6 and
+11 in ``map4``). They write a working set with the same number of LBAs in
+every map segment, so that GC collects many victims in a short run and
+touches every segment.
 
-At the end of every GC test, once the flash side is idle after the final
-flush, the testbench checks both counts of every superblock (planned). It
-reads each superblock's valid count and map page count from ``cfl_alloc``
-by hierarchical access and compares them with the model: the valid count
-must equal the LBAs whose latest data the model places in that superblock,
-and the map page count the segments whose latest programmed map page lies
-in it. A retired superblock is checked the same way.
+Two watches run in every GC test. The first fails the test when, with 4-unit
+map pages, a plane page that holds a MAP unit does not hold the four units
+of one map page in order from one metadata slot. The second follows the host
+slots. Once a program of host data reports done without failure, it fills
+the freed slots with foreign data, as an integrator reusing them would, and
+it fails the test when a host unit is programmed from a slot that no
+accepted WRITE holds, or programmed again after a program of it has reported
+done.
+
+At the end of every GC test (the modules ``test_gc_*``, ``test_map4_gc``,
+``test_map4_failures`` and ``test_write_target``), after the final checks,
+``check_superblock_counts`` compares both counts of every superblock with
+the map. It stops GC by setting ``GC_START`` and ``GC_STOP`` to 0, waits for
+GC to finish its victim and the flash side to go idle, and reads the valid
+count and the map page count of every superblock from ``cfl_alloc`` by
+hierarchical name (``dv/tb/probes.py``). It then reads back every LBA. The
+valid count must equal the LBAs whose read descriptor addressed that
+superblock, and the map page count the segments whose newest programmed map
+page lies in it. A program of data, or a read other than the read-back and
+map page reads, fails the test while the counts are taken. The thresholds
+are restored afterwards.
+
+Running the tests
+-----------------
+
+``make test`` runs the model unit tests and then every test module on its
+bench:
+
+======== ============================== =========== =============
+Bench    Modules                        Top level   Configuration
+======== ============================== =========== =============
+top      ``dv/tests/test_*.py`` except  ``cfl_top`` ``test``
+         ``test_map4_*``
+map      ``dv/map_tb/test_map*.py``     ``cfl_map`` ``test``
+map4     ``dv/tests/test_map4_*.py``    ``cfl_top`` ``map4``
+======== ============================== =========== =============
+
+``make test-top``, ``make test-map`` and ``make test-map4`` run one bench,
+and ``make test_gc_race`` runs one module. ``TESTCASE`` picks cases within a
+module. Every module runs on both simulators, except ``test_gc_*``,
+``test_map4_*`` and ``test_write_target``, which run on the first simulator
+only (``FIRST_SIM_ONLY``) because Verilator runs them several times slower.
+A run takes its seed from ``SEED_<module>`` if set, else from ``SEED`` (1).
+``test_smoke`` and ``test_reset`` run once more from each seed in
+``EXTRA_SEEDS`` (2, 3 and 4), in run folders named ``<module>-seed<N>``, so
+that reset is tried from several random start states.
 
 Tests
 -----
 
-====================================== ================================================ ========================= ==========================
-Test                                   Covers                                           Specification section     Finding or required case
-====================================== ================================================ ========================= ==========================
-``smoke``                              A WRITE offered through reset and taken in the   Reset, Command            Reset, first cycle after
-                                       first ready cycle, then reads, unmap and flush   acceptance, Registers     the sweep
-                                       of a few LBAs at both ends, ID and GEOMETRY
-``rw_edges``                           LBA 0, the last LBA, ranges ending at the last   Command acceptance,
-                                       LBA, length 256 in every subregion, reads        Reads, Unmap
-                                       across subregion boundaries, long unmaps
-``rw_read_after_write``                Reads accepted behind writes of the same LBAs    Ordering on one LBA,
-                                       (parked on BUFFERED), overwrites while their     Reads, Writes and flush
-                                       programs are in flight, unmap behind a write
-``rw_all_tags_busy``                   All 32 tags in flight with responses held, then  Command acceptance,
-                                       400 random commands over a hot set, random       Ordering on one LBA
-                                       backpressure on responses, descriptors and both
-                                       output streams
-``illegal_commands``                   Every INVALID form of every opcode, an illegal   Command acceptance,
-                                       command holding its tag until its response, and  Failures
-                                       that no illegal WRITE or UNMAP changes data
-``busy_tag_drop``                      Commands of every kind on a tag in flight are    Command acceptance
-                                       taken, dropped without response and counted in
-                                       ``BUSY_TAG_DROPS``, and change nothing
-``unknown_completion``                 Completions with an ID not outstanding are       Completions
-                                       dropped and counted
-``register_errors``                    Reset values and masks of the read-write         Registers
-                                       registers, writes to the write-only registers
-                                       without error, PSLVERR on writes to read-only
-                                       registers, reads of write-only ones, unmapped
-                                       addresses and partial strobes
-``read_errors``                        A failed unit read answers MEDIA_ERROR, an OOB   Reads, Host command,
-                                       of another LBA answers INTEGRITY and wins over   Failures
-                                       MEDIA_ERROR in one command, rewritten LBAs read
-                                       cleanly
-``evict_dirty_miss_waits``             Seventeen dirty segments evict segment 0, whose  Map cache, Placement      R3, M4, eviction of a
-                                       writeback sits alone in the map stream's open                              dirty segment while a miss
-                                       die group, and a miss to it fills by SLOT_READ                             to it waits
-                                       at once, with no pad and no program
-``evict_all_segments``                 All 24 segments compete for 16 slots with        Map cache, Metadata
-                                       misses behind writebacks, map pages read back    streams
-                                       through the metadata in stream, backpressure
-``flush_descriptors_held``             FLUSH of 200 acknowledged units while            Writes and flush          R6
-                                       descriptor backpressure holds placement, then a
-                                       reset under traffic, after which the flushed
-                                       units must still be in flash
-``flush_programs_stalled``             The same with the flash side holding every       Writes and flush          R6
-                                       program before data taken
-``flush_racing_writes``                An empty FLUSH answered at once, then flushes    Writes and flush
-                                       among writes in flight with backpressure
-``reset_late_completions``             Reset with a map read, programs and erases held  Flash idle and reset,     R14, reset under traffic
-                                       on the flash side, whose completions and map     Reset
-                                       beats arrive after the sweep and must be dropped
-                                       and counted as stale, ``i_flash_idle`` held low
-                                       for 2,000 cycles, a WRITE in the first cycle
-                                       after the sweep, and all 24,576 LBAs reading
-                                       zeros
-``reset_random_traffic``               Reset at a random point of random traffic with   Reset, The flash model    Reset under traffic
-                                       the flash model's timing scaled by 1/5,000, then
-                                       every LBA written before it reads zeros
-``random_long``                        1,500 random commands over the whole range and   Every section of the
-                                       a hot set with backpressure                      host interface
-``gc_steady``                          30,000 units of random writes, reads, unmaps and Garbage collection and    Writes never stall while
-                                       flushes over 6,144 LBAs in all 24 segments with  pacing, Placement         the reserve holds (R4, M1)
-                                       ``GC_START`` 40, backpressure, and GC counters
-                                       against the flash. The test fails if WRITEs wait
-                                       while no host data is programmed for 100,000
-                                       cycles and ``POOL`` shows more free superblocks
-                                       than ``GC_LOW`` all that time. Pacing may hold
-                                       host placement for a whole victim, so the ports
-                                       cannot tell a shorter wait for a superblock from
-                                       pacing. An assertion in the allocator (planned)
-                                       checks that the host stream never waits for a
-                                       free superblock while pacing does not hold it
-``gc_race``                            Each LBA that a GC read fetches is rewritten     Garbage collection and    Host overwrite racing a
-                                       and read at once (all hot LBAs, half of the      pacing                    GC copy, R7
-                                       rest), so overwrites race copies in flight. No
-                                       read returns the old copy and at least one
-                                       relocation CAS fails
-``gc_read_erase``                      19,968 LBAs in all segments written and then     Read epoch, Garbage       R7
-                                       overwritten at random until the pool is at       collection and pacing
-                                       ``GC_RESERVE``, with ``GC_START`` 2 and
-                                       ``GC_STOP`` 3 so a released victim is erased at
-                                       once and ``AGING_LIMIT`` 1. Then flash times at
-                                       1/1,000, and every live LBA of a victim is read
-                                       from its summary read on, and every LBA that a
-                                       GC read fetches, for 6 victims. No read reaches
-                                       an erased page, every read returns the latest
-                                       data, and host reads must reach victims
-``gc_wear``                            ``WL_LIMIT`` 2 and ``WL_INTERVAL`` 1, cold data  Garbage collection and
-                                       written once in four superblocks and a hot       pacing
-                                       range rewritten until every cold superblock has
-                                       been erased again
-``gc_program_fail_mid_stripe``         A relocation program on die 1 fails while GC     Failures, Garbage         Program failure mid-stripe
-                                       runs. Copies are read again, the superblock      collection between units  during GC, R9
-                                       retires after GC has walked it
-``gc_summary_program_fail``            The program that carries a summary fails, and    Failures                  R11
-                                       GC walks the superblock by OOB
-``gc_host_program_fail_with_misses``   A host program fails with map misses in every    Failures                  R2
-                                       segment pending
-``gc_erase_fail_read_only``            Seven erase failures after reset retire seven    Failures, Placement       R12
-                                       superblocks, 22,016 LBAs are written and 3,000
-                                       units rewritten with no WRITE hanging, an eighth
-                                       failure turns the block read-only, WRITE and
-                                       UNMAP answer READ_ONLY, reads and FLUSH go on
-``gc_map_loss``                        A map page read fails, its segment reads         Failures, Map cache       R13
-                                       MEDIA_ERROR, everything else is rewritten so GC
-                                       must collect superblocks with unreachable
-                                       units, ``MAP_LOSS_CLEARED`` rises, lost LBAs
-                                       read MEDIA_ERROR until rewritten, and
-                                       ``CTRL.CLEAR_MAP_LOSS`` clears the status bit
-``gc_reset``                           Reset while a relocation program is at the       Reset, Flash idle and     Reset under traffic
-                                       flash, a WRITE in the first cycle after the      reset
-                                       sweep, written LBAs read zeros, then GC again
-``write_target``                       Write target, see below                          The flash model,          R8, R10
-                                                                                        Garbage collection and
-                                                                                        pacing
-====================================== ================================================ ========================= ==========================
+The tables give each test as ``module.case``. These tests cover the host
+data path and reset.
+
+================================================== ================================================== ========================= ==========================
+Test                                               Covers                                             Specification section     Finding or required case
+================================================== ================================================== ========================= ==========================
+``test_smoke.smoke``                               A WRITE offered through reset and taken in the     Reset, Command            Reset, first cycle after
+                                                   first ready cycle, then reads, writes at both ends acceptance, Registers     the sweep
+                                                   of the LBA range, an unmap and a FLUSH, and the ID
+                                                   and GEOMETRY registers
+``test_rw.rw_edges``                               LBA 0, the last LBA, ranges ending at the last     Command acceptance,
+                                                   LBA, a 256-unit write in every 4,096-LBA           Reads, Unmap
+                                                   subregion, reads across subregion boundaries,
+                                                   256-unit unmaps
+``test_rw.rw_read_after_write``                    Reads accepted right behind writes of the same     Ordering on one LBA,
+                                                   LBAs, overwrites of five hot LBAs while their      Reads, Writes and flush
+                                                   programs are in flight, unmap behind a write
+``test_rw.rw_all_tags_busy``                       All 32 tags in flight with responses held, then    Command acceptance,
+                                                   400 random commands, half of them on 12 hot LBAs,  Ordering on one LBA
+                                                   with a ready share of 40%
+``test_illegal.illegal_commands``                  Every INVALID form of every opcode, one at a time  Command acceptance,
+                                                   and back to back, an illegal command holding its   Failures
+                                                   tag until its response is taken, and no illegal
+                                                   WRITE or UNMAP changing data
+``test_illegal.busy_tag_drop``                     Commands of every kind on a tag in flight are      Command acceptance
+                                                   taken, dropped without a response, counted in
+                                                   ``BUSY_TAG_DROPS``, and change nothing
+``test_illegal.unknown_completion``                Three completions with an ID not outstanding are   Completions
+                                                   dropped and counted
+``test_illegal.register_errors``                   Reset values and masks of the read-write           Registers
+                                                   registers, EPOCH and GENERATION at zero with no
+                                                   key loaded, writes to the write-only registers
+                                                   without error, PSLVERR on writes to read-only
+                                                   registers and counters, reads of write-only ones,
+                                                   unmapped addresses and partial strobes
+``test_read_errors.read_errors``                   A failed unit read answers MEDIA_ERROR, an OOB of  Reads, Host command,
+                                                   another LBA answers INTEGRITY and wins over        Failures
+                                                   MEDIA_ERROR in one command, rewritten LBAs read
+                                                   cleanly
+``test_evict.evict_dirty_miss_waits``              Seventeen dirty segments evict segment 0, whose    Map cache, Placement      R3, M4, eviction of a
+                                                   writeback waits in the map stream's open die                                 dirty segment while a miss
+                                                   group. The miss to it must fill by SLOT_READ, with                           to it waits
+                                                   no pad and no map page read
+``test_evict.evict_all_segments``                  Four rounds over all 24 segments in random order   Map cache, Metadata
+                                                   for the 16 cache slots, each write followed by a   streams
+                                                   read of another segment, with a ready share of
+                                                   50%. At least one map page must be read back
+                                                   through the metadata in stream
+``test_flush.flush_descriptors_held``              FLUSH of 200 acknowledged units while descriptor   Writes and flush          R6
+                                                   backpressure holds placement, which must stay
+                                                   unanswered for 3,000 cycles, then a reset under
+                                                   traffic, at which the flushed units must be in
+                                                   flash
+``test_flush.flush_programs_stalled``              The same with the flash model holding every        Writes and flush          R6
+                                                   program before data taken, without the reset
+``test_flush.flush_racing_writes``                 An empty FLUSH answered within 200 cycles, then    Writes and flush
+                                                   250 random commands with flushes among writes in
+                                                   flight, with a ready share of 50%
+``test_reset.reset_late_completions``              Reset with a map read and 12 writes held on the    Flash idle and reset,     R14, reset under traffic
+                                                   flash side, whose completions and map beats arrive Reset
+                                                   after the sweep and must be dropped and counted as
+                                                   stale, ``i_flash_idle`` held low for 2,000 cycles,
+                                                   a WRITE in the first cycle after the sweep, and
+                                                   all 24,576 LBAs reading zeros
+``test_reset.reset_random_traffic``                Reset 3,000 to 12,000 cycles into random traffic   Reset, The flash model    Reset under traffic
+                                                   with the flash model's times scaled by 1/5,000 and
+                                                   a ready share of 60%, then every LBA written
+                                                   before it reads zeros and 150 more random commands
+                                                   run
+``test_random.random_long``                        1,500 random commands over the whole range and 24  Every section of the host
+                                                   hot LBAs with a ready share of 50%                 interface
+================================================== ================================================== ========================= ==========================
+
+These tests cover garbage collection, failures and the map stream.
+
+======================================================== ================================================== ========================= ==========================
+Test                                                     Covers                                             Specification section     Finding or required case
+======================================================== ================================================== ========================= ==========================
+``test_gc_steady.gc_steady``                             9,000 units of random commands over 48 LBAs in     Garbage collection and    Writes never stall while
+                                                         every segment, with GC started early and a ready   pacing, Placement         the reserve holds (R4, M1)
+                                                         share of 80%. At least 20 victims must be walked.
+                                                         The test fails if WRITEs are pending, no host data
+                                                         is programmed for 100,000 cycles and every
+                                                         ``POOL`` sample in that time shows more than
+                                                         ``GC_RESERVE`` free superblocks. Pacing may hold
+                                                         host placement for a whole victim, so the ports
+                                                         cannot tell a shorter wait for a superblock from
+                                                         pacing
+``test_gc_race.gc_race``                                 7,000 units of random commands on 20 tags over 96  Garbage collection and    Host overwrite racing a GC
+                                                         LBAs in every segment, with GC started early and a pacing                    copy, R7
+                                                         ready share of 60%. Each LBA that a GC read
+                                                         fetches (all of 256 hot LBAs, half of the rest) is
+                                                         rewritten and read at once, and rewritten again in
+                                                         30% of cases, so overwrites race copies in flight.
+                                                         At least 100 races must run, no read may return
+                                                         the old copy, and ``GC_CAS_FAILS`` must be above
+                                                         zero
+``test_gc_read_erase.gc_read_erase``                     832 LBAs in every segment written in order and     Read epoch, Garbage       R7
+                                                         then at random with every ready high until the     collection and pacing
+                                                         pool is at ``GC_RESERVE``, with ``GC_LOW`` and
+                                                         ``GC_START`` also at the reset value of
+                                                         ``GC_RESERVE``, ``GC_STOP`` one above it and
+                                                         ``AGING_LIMIT`` 1. Then the flash times are scaled
+                                                         by 1/1,000 with a ready share of 70%. Every live
+                                                         LBA of a victim is read three times from its
+                                                         summary read on, and every LBA that a GC read
+                                                         fetches once, until six victims with GC reads are
+                                                         erased. Host reads must reach a victim between its
+                                                         first GC read and its erase, and every read
+                                                         returns the latest data
+``test_gc_reset.gc_reset``                               Reset within three cycles of a relocation          Reset, Flash idle and     Reset under traffic
+                                                         program's descriptor once 200 units have been      reset
+                                                         relocated, ``i_flash_idle`` held low for 400
+                                                         cycles, a WRITE in the first cycle after the
+                                                         sweep, written LBAs reading zeros, then GC started
+                                                         early again for 6,000 units, in which it must run
+``test_gc_wear.gc_wear``                                 ``WL_LIMIT`` 0, ``WL_INTERVAL`` 1, ``GC_START`` 50 Garbage collection and
+                                                         and ``GC_STOP`` 52. LBAs 0 to 2,043 are written    pacing
+                                                         once as cold data, and 2,048 LBAs from LBA 8,192
+                                                         are rewritten in 256-unit writes for up to 80
+                                                         rounds. Every cold superblock must be erased again
+                                                         within 16 victims of the erase-count spread being
+                                                         above ``WL_LIMIT`` for certain
+``test_gc_wear.gc_wear_pool_low``                        The same data with ``WL_INTERVAL`` 2, ``GC_START`` Garbage collection and    S5, M3
+                                                         10, ``GC_STOP`` 12 and ``GC_LOW`` at               pacing
+                                                         ``SUPERBLOCKS``, so the pool stays at or below it.
+                                                         Once the spread is above the limit, six greedy
+                                                         victims must pass without a wear-leveling move.
+                                                         With ``GC_LOW`` back at its reset value, three
+                                                         moves must follow within 12 greedy victims, each
+                                                         after at least ``WL_INTERVAL`` greedy victims, and
+                                                         host data must be programmed during each move with
+                                                         no gap longer than half the move
+``test_gc_failures.gc_program_fail_mid_stripe``          A relocation program on die 1 fails while GC runs  Failures, Garbage         Program failure mid-stripe
+                                                                                                            collection                during GC, R9
+``test_gc_failures.gc_summary_program_fail``             The program of the die group that carries a        Failures                  R11
+                                                         summary fails
+``test_gc_failures.gc_host_program_fail_with_misses``    A host program of a page above 2 fails, with a     Failures                  R2
+                                                         ready share of 40%
+``test_gc_failures.gc_program_fail_later_group_running`` With the flash times scaled by 1/2,000 from the    Failures                  S2
+                                                         arming until 500 units after the failure, a host
+                                                         program fails while a later die group of host data
+                                                         in the same superblock runs on the other die. That
+                                                         die group must finish cleanly and report all its
+                                                         host slots done
+``test_gc_retire.gc_retire_at_reserve``                  Thresholds at their reset values and 640 LBAs in   Failures, Garbage         M3
+                                                         every segment written in order and then            collection and pacing
+                                                         overwritten until the pool is at ``GC_START``,
+                                                         then a host program fails. The superblock must be
+                                                         walked and retired, and the ``gc_steady`` watch
+                                                         runs with the same limit. A pacing watch also
+                                                         fails the test when a die group of new host data
+                                                         is offered while every ``POOL`` and ``STATUS``
+                                                         sample (one each 100 cycles) of the 3,000 cycles
+                                                         before it showed GC active and the pool at or
+                                                         below ``GC_RESERVE``
+``test_gc_retire.gc_erase_fail_read_only``               Seven erase failures after reset retire seven      Failures, Placement       R12
+                                                         superblocks, one fewer than the read-only rule
+                                                         needs at the test geometry. 22,016 LBAs are
+                                                         written and 3,000 units rewritten with no WRITE
+                                                         hanging and the block still writable. An eighth
+                                                         failure turns the block read-only, WRITE and UNMAP
+                                                         answer READ_ONLY, and reads and FLUSH go on
+``test_gc_retire.gc_map_loss``                           The newest map page of segment 5 fails its reads.  Failures, Map cache       R13
+                                                         A read of the segment answers MEDIA_ERROR and
+                                                         ``STATUS`` shows map loss. Everything else is
+                                                         rewritten with GC started at 16 superblocks used
+                                                         until ``MAP_LOSS_CLEARED`` rises, lost LBAs read
+                                                         MEDIA_ERROR until rewritten, and
+                                                         ``CTRL.CLEAR_MAP_LOSS`` clears the status bit
+                                                         within 20 register reads
+``test_gc_slot_read.slot_read_program_held``             The flash model holds every program while the      Map cache, Metadata       M4, R3
+                                                         evictions of eight dirty segments (one die group   streams
+                                                         of map pages) fill a die group of the map stream.
+                                                         A miss to one of them must be served within 20,000
+                                                         cycles by exactly one SLOT_READ from that
+                                                         writeback's slot into an MSHR's slot, with no map
+                                                         page read and no pad, before the held program
+                                                         finishes. The mapped unit then reads back once the
+                                                         programs go on
+``test_gc_slot_read.slot_read_partial_group``            The same with one eviction, whose writeback waits  Map cache, Metadata       M4, R3
+                                                         alone in a partial die group                       streams
+``test_write_target.write_target``                       Write target, see below                            The flash model, Garbage  R8, R10
+                                                                                                            collection and pacing
+======================================================== ================================================== ========================= ==========================
+
+The four cases of ``test_gc_failures`` start GC early over 48 LBAs in every
+segment, with a ready share of 60% unless the table gives another. After
+5,000 units of random commands the NAND model fails the next program that
+matches the case, which must be offered within 6,000 more units. ``POOL``
+must then show every failed superblock retired, and GC must have read units
+of it, before the final checks.
 
 Write target
 ------------
 
-``write_target`` writes the workload of the requirements: a sequential fill
-of all 24,576 LBAs in 256-unit writes, a second fill that writes every LBA
-once in random order in 4 KiB writes, then uniform random 4 KiB writes. Both
-fills and 25,000 further random writes run against the zero-latency flash
-model. The further writes are needed because the second fill leaves every
-superblock of the first one without a valid unit, so GC costs almost nothing
-until the drive has been rewritten once more. Then the write-target timing
-of the flash model is switched on (datasheet read and program times, erase
-time scaled by pages per block), with every time multiplied by 1/250, so a
-program takes 2,736 cycles, a multi-plane read 127 and an erase 600. After
-200 writes have let the queues fill, a window of 2,000 programmed host units
-is measured. At this scale a program still takes
-longer than the metadata streams need for the map pages that its units
-cause to be written and read (256 beats each at the test geometry), so the
-window measures the flash. Every ready is held high in this test, because
-backpressure would measure the testbench.
+``test_write_target.write_target`` writes the workload of the requirements:
+a sequential fill of all 24,576 LBAs in 256-unit writes, a second fill that
+writes every LBA once in random order in 4 KiB writes, then uniform random 4
+KiB writes. At its start the test prints the drive model's prediction for
+the same workload, seed and window. Both fills and 25,000 further random
+writes run against the zero-latency flash model. The further writes are
+needed because the second fill leaves every superblock of the first one
+without a valid unit, so GC costs almost nothing until the drive has been
+rewritten once more. Then the flash model's times are switched on, each
+multiplied by 1/250 and the erase time further by pages per block over
+1,152, so a program takes 2,736 cycles, a multi-plane read 127 and an erase
+600. After 200 more units have let the queues fill, a window of 2,000
+programmed host units is measured. At this scale a program still takes
+longer than the metadata streams need for the map pages that its units cause
+to be written and read, so the window measures the flash. Every ready is
+held high in this test, because backpressure would measure the testbench.
 
-The drive model runs the same workload with the same seed, the same scale
-and the same window, and the test compares the two windows:
+The test compares the window with the model's:
 
-* host throughput must reach 95% of the die program bandwidth divided by
-  the model's write amplification. The die program bandwidth is one die
-  group (8 units) per die per program operation, which takes the program
-  time plus the transfer of its two plane pages,
+* host throughput must reach 95% of the die program bandwidth divided by the
+  model's write amplification. The die program bandwidth is one die group (8
+  units) per die per program operation, which takes the program time plus
+  the transfer of its two plane pages,
 * measured write amplification, all programmed units over host units
   programmed in the window, must lie within 3% of the model's,
 * the die time split into program, read, erase and idle is reported.
 
-The test also reports the die-time split and the host throughput
-recomputed from the window's operations with every erase counted at the
-unscaled time (21,600 cycles at this scale), labelled as unscaled. These
-figures are for information and decide nothing. A missed target is listed
-in the known-issues list with the split.
+A second window of 1,000 host units follows with the erase time of the
+datasheet (21,600 cycles at this scale) and is compared with the model's
+prediction for it. Its figures are for information and decide nothing. The
+test also fails when the model reaches no steady state. From the fills to
+the end of the windows a watch samples ``POOL`` every 1,000 cycles. It fails
+the test when a sample is at or below ``GC_RESERVE`` while at least a die
+group of accepted host units is in no program and no host program has been
+offered for 20,000 cycles, or for eight program times once the timing is on.
+The final checks run at zero latency again. The known-issues list gives the
+current state of this target.
 
 The drive model follows the commit order and the pacing of the
 specification. Where the specification leaves a choice open it takes this
-one: a summary group's liveness checks visit its segments in ascending
-order. The drive model reports no steady state, and the test fails, when
-the free pool runs out or more than 50,000 units are programmed at a write
-amplification above 20. You run it alone, without a simulator, with
-``python3 -m model.drive_model`` from ``dv`` (``--help`` lists the workload
-and model options).
+one: a summary group's liveness checks visit its segments in ascending order
+(``--segment-order`` picks the other). The drive model reports no steady
+state when it runs out of work to do with host writes left, or when more
+than 50,000 units are programmed at a write amplification above 20. You run
+it alone, without a simulator, with ``python3 -m model.drive_model`` from
+``dv`` (``--help`` lists the workload and model options).
 
 Drive model at the product's ratios
 -----------------------------------
 
 The test geometry cannot show what happens to GC at full size, where a
 summary group's 1,023 LBAs fall in about 1,007 of 32,768 segments and nearly
-every relocation CAS loads another segment. ``make drive_ratios`` (planned)
-runs the drive model alone, outside CI, at a geometry that keeps those
-ratios:
+every relocation CAS loads another segment. ``make drive-model`` runs the
+drive model alone (``--ratio``), outside CI, at a geometry where a group's
+LBAs fall in about 991 of 16,384 segments:
 
-=================== ==========
-Parameter           Value
-=================== ==========
-``DIES``            8
-``PLANES``          4
-``PAGES``           72
-``SUPERBLOCKS``     256
-``USER_LBAS``       2,097,152
-``SEG_ENTRIES``     64
-``SEGMENTS``        32,768
-``MAP_PAGE_UNITS``  4
-=================== ==========
+==================== ==========
+Parameter            Value
+==================== ==========
+``DIES``             8
+``PLANES``           4
+``PAGES``            32
+``SUPERBLOCKS``      175
+``USER_LBAS``        524,288
+``SEG_ENTRIES``      32
+``SEGMENTS``         16,384
+``MAP_PAGE_UNITS``   4
+==================== ==========
 
-A superblock then holds nine summary groups, the user space is 512/576 of
-the raw space as in the product, and the segments and cache slots are the
-product's. The 4-unit map pages of 64 entries exist only in the model, so
-that a group's LBAs fall in as many segments as at full size. The pool
-thresholds are at their reset values. The workload is that of the write
-target, with a steady window of 1,000,000 host units. The run passes when
-the model reaches a steady state, the pool never falls below
-``GC_RESERVE``, and no host write waits for a free superblock while pacing
-does not hold it. It reports write amplification, the share of map units
-among programmed units, the lowest pool level, and how many host
-placements each pacing term held.
+The 16 cache slots are the product's. The 32-entry segments exist only in
+the model. Their live map pages take far more of the user space than the
+product's, and the superblock count adds that room back, so the spare space
+is close to the product's. The pool thresholds are at their reset values.
+The workload is a sequential fill in 256-unit writes and then uniform random
+4 KiB writes at zero latency, three drive fills before the window and one in
+it by default (``--drive-writes`` and ``--window-writes``, which you pass in
+``DRIVE_MODEL_ARGS``). The run prints its progress every sixteenth of a
+drive fill and ends with the window's write amplification, the lowest and
+mean pool level, the units each victim freed and wrote, the map writebacks,
+map reads and slot reads, whether the host waited for a free superblock, and
+the pad units by reason. It stops early once the write amplification passes
+200 over more than 50,000 programmed units and reports the figures up to
+there. It decides nothing. The README and the known-issues list give its
+current figures.
 
 Map page configuration
 ----------------------
 
-The ``map4`` configuration (planned) runs the top-level tests below with
-4-unit map pages: ``DIES`` 2, ``PLANES`` 2, ``PAGES`` 32, ``SUPERBLOCKS``
-256, ``USER_LBAS`` 98,304, ``SEG_ENTRIES`` 4,096, ``SEGMENTS`` 24 and
-``MAP_PAGE_UNITS`` 4. Twenty-four segments compete for the 16 cache slots
-as at the test geometry, a die group holds two map pages, and the plane
-page at the summary offset 511 carries three pads and the summary. The pool
-thresholds are at their reset values for 4-unit map pages (``GC_RESERVE``
-6, ``GC_LOW`` 11) unless a test raises ``GC_START`` and ``GC_STOP``.
+The ``map4`` bench runs cases of the top-level tests in the ``map4``
+configuration, on the first simulator only. Twenty-four segments compete for
+the 16 cache slots as at the test geometry, and a die group holds two map
+pages. The ``gc_steady``, ``gc_race`` and program failure cases start GC at
+``GC_START`` 248, and the others keep the reset thresholds of 4-unit map
+pages. The eviction and flush cases get cycle budgets and watchdogs four
+times those of the test geometry, because a map page streams four times the
+beats, and they run the map page watch of the GC tests.
+
+=============================================================== ======================================================== ==========
+Test                                                            Covers                                                   Finding
+=============================================================== ======================================================== ==========
+``test_map4_host.map4_evict_dirty_miss_waits``                  ``test_evict.evict_dirty_miss_waits``                    S4, M4
+``test_map4_host.map4_evict_all_segments``                      ``test_evict.evict_all_segments``                        S4, M4
+``test_map4_host.map4_flush_descriptors_held``                  ``test_flush.flush_descriptors_held``                    S4
+``test_map4_host.map4_flush_programs_stalled``                  ``test_flush.flush_programs_stalled``                    S4
+``test_map4_host.map4_flush_racing_writes``                     ``test_flush.flush_racing_writes``                       S4
+``test_map4_gc.map4_gc_steady``                                 ``test_gc_steady.gc_steady``                             S1, S4, M1
+``test_map4_gc.map4_gc_race``                                   ``test_gc_race.gc_race``                                 S4
+``test_map4_gc.map4_slot_read_program_held``                    ``test_gc_slot_read.slot_read_program_held`` with two    S4, M4
+                                                                evictions, which fill one die group
+``test_map4_failures.map4_gc_program_fail_mid_stripe``          ``test_gc_failures.gc_program_fail_mid_stripe``          S4
+``test_map4_failures.map4_gc_summary_program_fail``             ``test_gc_failures.gc_summary_program_fail``             S4
+``test_map4_failures.map4_gc_host_program_fail_with_misses``    ``test_gc_failures.gc_host_program_fail_with_misses``    S4
+``test_map4_failures.map4_gc_program_fail_later_group_running`` ``test_gc_failures.gc_program_fail_later_group_running`` S4
+=============================================================== ======================================================== ==========
+
+Map unit bench and protocol models
+----------------------------------
+
+The map bench drives ``cfl_map`` alone at the test geometry, with the
+modules ``test_map_basic``, ``test_map_cache``, ``test_map_cas``,
+``test_map_epoch``, ``test_map_gc``, ``test_map_loss``, ``test_map_murphi``
+and ``test_map_random`` in ``dv/map_tb``. Two protocol models in
+``dv/murphi`` check the L2P messages between the units and the map unit's
+pipeline, with SLOT_READ fills and the release of writeback slots. ``make
+model`` runs them outside CI, each for at most 300 seconds, and
+``dv/murphi/README.rst`` describes them. The counterexamples they found are
+cases of ``test_map_murphi``.
 
 Planned tests
 -------------
 
-These tests cover the review findings and the features of the map stream.
-They do not exist yet.
+These tests cover review findings that no test covers yet. They do not exist
+yet.
 
-================================================= =========================================================== =================
-Test                                              Covers                                                      Finding
-================================================= =========================================================== =================
-``test_evict.evict_slot_read_program_held``       The NAND model holds every program of the map stream        M4, R3
-                                                  before data taken while misses reach segments whose
-                                                  writebacks are in flight. Each fills by SLOT_READ without
-                                                  waiting, no pad is programmed, and every read returns the
-                                                  latest data. When the programs go on, each directory
-                                                  update follows its program, and a writeback's slot is
-                                                  reused only after its SLOT_READs have completed
-``test_evict.evict_slot_read_fail``               A SLOT_READ completes with a fail bit, and another with a   M4
-                                                  beat missing. The segment's entries read MEDIA_ERROR, map
-                                                  loss is set, and rewritten LBAs read cleanly
-``test_map4.map4_evict``                          ``evict_dirty_miss_waits`` and ``evict_all_segments`` in    S4, M4
-                                                  the ``map4`` configuration, with every map page checked to
-                                                  fill one plane page at no summary offset
-``test_map4.map4_flush``                          ``flush_descriptors_held`` in the ``map4`` configuration    S4
-``test_map4.map4_gc_steady``                      ``gc_steady`` in the ``map4`` configuration, with map       S1, S4, M1
-                                                  superblocks collected, and no map page split across
-                                                  superblocks or erased while its directory entry points
-                                                  at it
-``test_map4.map4_gc_race``                        ``gc_race`` in the ``map4`` configuration                   S4
-``test_map4.map4_program_fail``                   ``gc_program_fail_mid_stripe`` in the ``map4``              S4
-                                                  configuration, with a failed program of a die group that
-                                                  holds map pages, which are placed again from their slots
-``test_gc_wear.gc_wear_near_low``                 Wear leveling with ``WL_LIMIT`` 2 and ``WL_INTERVAL`` 2     S5, M3
-                                                  while the pool stays near ``GC_LOW``. A wear-leveling
-                                                  victim is chosen only with the pool above ``GC_LOW`` and
-                                                  after two greedy victims, and no WRITE waits for a free
-                                                  superblock
-``test_gc_failures.gc_retire_at_reserve``         A program failure retires a superblock while the pool       M3
-                                                  holds ``GC_RESERVE`` superblocks. The retirement victim is
-                                                  walked and retired, the host is held until the pool is
-                                                  above ``GC_LOW``, and no WRITE hangs
-``test_gc_failures.gc_program_fail_later_group``  With the flash model's timing scaled by 1/1,000, a program  S2
-                                                  on die 0 fails while the next die group of the same
-                                                  superblock still programs on die 1. No unit of a die group
-                                                  that completed is placed again, no host slot is programmed
-                                                  twice, and every LBA reads its latest data
-``test_gc_failures.gc_retire_many_fails``         Five die groups of one superblock fail. The retire report   S2
-                                                  lists four, the walk skips them and reads the fifth, and
-                                                  the superblock is never erased
-count check of every GC test                      Both counts of every superblock against the model at the    M2
-                                                  end of every ``gc_`` and ``map4_`` test (section How the
-                                                  tests check the block)
-``make drive_ratios``                             The drive model at the product's ratios (section Drive      S1, M1
-                                                  model at the product's ratios)
-``make model``                                    The protocol model of the L2P messages with SLOT_READ       M4
-                                                  fills and the writeback table's release rule, and each
-                                                  counterexample as a test of the map unit testbench
-================================================= =========================================================== =================
+=================================================== ========================================================== ========
+Test                                                Covers                                                     Finding
+=================================================== ========================================================== ========
+``test_evict.evict_slot_read_fail`` (planned)       A SLOT_READ completes with a fail bit, and another with a  M4
+                                                    beat missing. The segment's entries read MEDIA_ERROR, map
+                                                    loss is set, and rewritten LBAs read cleanly
+``test_gc_failures.gc_retire_many_fails`` (planned) Five die groups of one superblock fail. The retire report  S2
+                                                    lists four, the walk reads the fifth, and the superblock
+                                                    is never erased
+=================================================== ========================================================== ========
 
 Not built
 ---------
 
-These cases need features the block does not have yet, so no test exists
-for them.
+These cases are planned. They wait for the host-held map, which the block
+does not have yet, so no test exists for them.
 
-================================================ ==========================================
-Case                                             Waits for
-================================================ ==========================================
-HMREAD with a loaded key, EXPORT, DEACTIVATE,    the host-held map
-reload hints, key rotation with verifies in
-flight, an entry exported before a GC move,
-unmap of a whole active subregion
-``test_hmap.hmread_export_race``: an HMREAD      the host-held map
-racing an export of its subregion, and a
-deactivate and slot reuse (R1)
-``test_hmap.rotate_during_export``: key          the host-held map
-rotation in mid-export, then a re-export of the
-subregion, whose generation must be new (R5)
-``test_hmap.hmread_unmapped_entry``: WRITE LBA   the host-held map
-0, FLUSH, UNMAP, EXPORT, then an HMREAD with the
-signed UNMAPPED entry falls back with reason
-TYPE and reads zeros (S3)
-``test_hmap.reset_stale_entry``: an entry        the host-held map
-signed before a reset, with the same key loaded
-after it under a new nonce, falls back with
-reason TAG, and an HMREAD or EXPORT before the
-key load falls back or answers ROTATE_KEY (S6)
-the host-mapped read and export targets          the host-held map
-================================================ ==========================================
+============================================= ======================================================== ========
+Test                                          Covers                                                   Finding
+============================================= ======================================================== ========
+Host-held map cases (planned)                 HMREAD with a loaded key, EXPORT, DEACTIVATE, reload
+                                              hints, key rotation with verifies in flight, an entry
+                                              exported before a GC move, unmap of a whole active
+                                              subregion
+``test_hmap.hmread_export_race`` (planned)    An HMREAD racing an export of its subregion, and a       R1
+                                              deactivate and slot reuse
+``test_hmap.rotate_during_export`` (planned)  Key rotation in mid-export, then a re-export of the      R5
+                                              subregion, whose generation must be new
+``test_hmap.hmread_unmapped_entry`` (planned) WRITE LBA 0, FLUSH, UNMAP and EXPORT, then an HMREAD     S3
+                                              with the signed UNMAPPED entry falls back with reason
+                                              TYPE and reads zeros
+``test_hmap.reset_stale_entry`` (planned)     An entry signed before a reset, with the same key loaded S6
+                                              after it under a new nonce, falls back with reason TAG,
+                                              and an HMREAD or EXPORT before the key load falls back
+                                              or answers ROTATE_KEY
+Host-mapped read and export targets (planned) The host-mapped read rate and the export time of the
+                                              requirements
+============================================= ======================================================== ========
