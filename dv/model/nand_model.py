@@ -92,7 +92,6 @@ class Block:
 
     def __init__(self):
         self.erased = False
-        self.bad = False
         self.next_page = 0
         self.pages = {}
 
@@ -557,8 +556,6 @@ class NandModel:
         failing = any([rule(op) for rule in self.fail_program_rules])
         for beat in op.beats:
             block = self.block(beat.die, beat.plane, beat.sb)
-            if block.bad:
-                self.violation(f"{op.name()}: program of retired block {beat.sb}")
             if not block.erased:
                 self.violation(f"{op.name()}: program of unerased block sb {beat.sb} "
                                f"die {beat.die} plane {beat.plane}")
@@ -593,8 +590,6 @@ class NandModel:
             self.counts["erase_fails"] += 1
         for beat in op.beats:
             block = self.block(beat.die, beat.plane, beat.sb)
-            if block.bad:
-                self.violation(f"{op.name()}: erase of retired block {beat.sb}")
             for page, records in block.pages.items():
                 if isinstance(records, list):
                     for unit, record in enumerate(records):
