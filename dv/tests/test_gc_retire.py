@@ -265,7 +265,9 @@ async def gc_map_loss(dut):
             return value > 0
         env.counter_overrides["MAP_LOSS_CLEARED"] = positive
         await env.finish()
-        await env.check_superblock_counts()
+
+        # Superblocks not yet collected keep the counts of the entries that became LOST
+        await env.check_superblock_counts(map_loss=True)
     except Exception:
         await env.diagnose()
         raise
