@@ -100,3 +100,13 @@ Weaknesses
   to waiter list path in the map unit, +7 ps by the layout estimate). A
   register on the unit request between the command unit and the map unit
   made that path worse and was not kept.
+* Two planned tests are not written yet: a SLOT_READ that completes with a
+  fail bit (``evict_slot_read_fail``) and a superblock with more failed die
+  groups than a retire report lists (``gc_retire_many_fails``).
+* Some tests check less than their names say. The host program failure
+  case never makes sure that map misses are pending when the program fails.
+  The GC reset case only logs, and does not fail, when the relocation
+  program it aimed at finished before the reset. The eviction case does not
+  check that the writeback sits alone in its die group. The random eviction
+  case reads only the first 1,016 entries of each segment, a quarter of a
+  segment on the bench with 4-unit map pages.
