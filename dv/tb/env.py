@@ -985,7 +985,10 @@ class CflEnv:
                           f"{self.nand.history_of(signature)}")
         if verify:
             await self.verify_all()
-        await self.quiesce()
+
+        # Let GC finish its victim first, because a summary group's relocations
+        # commit only once every one of them is programmed
+        thresholds = await self.stop_gc()
         if self.nand.failed_page_reads:
             self.failed_page_error = (
                 f"{len(self.nand.failed_page_reads)} reads of pages whose program failed, "
@@ -996,6 +999,7 @@ class CflEnv:
                       "numbers without a gap", summaries, programs)
         await self.check_counters()
         await self.check_status()
+        await self.configure(**thresholds)
         self.log.info("cycle %d: %d commands, %d descriptors, %d map writebacks streamed",
                       self.cycle, self.responses, self.descriptor_count, self.writeback_frames)
         if self.failed_page_error:
@@ -1031,16 +1035,8 @@ class CflEnv:
             self.log.info("no diagnosis: %s", error)
         self.diagnosed.set()
 
-    async def check_superblock_counts(self, map_loss=False):
-        """Compare both counts of every superblock with the L2P and directory seen at the ports.
-
-        Every user LBA is read back, and the PPA of each read descriptor counts for its
-        superblock. The newest programmed page of each segment counts as its directory
-        entry. With map_loss a valid count may exceed the L2P's, by the leftover counts
-        that LOST entries leave until their superblock is collected.
-        """
-        # Let GC finish its victim and start no other, so that nothing moves data
-        # while the counts are taken
+    async def stop_gc(self):
+        """Let GC finish its victim and start no other, and return its thresholds."""
         thresholds = {name: await self.read_register(REGISTER_NAMES[name])
                       for name in ("gc_start", "gc_stop")}
         await self.configure(gc_start=0, gc_stop=0)
@@ -1049,9 +1045,20 @@ class CflEnv:
             await self.quiesce()
             if not await self.read_register(REG_STATUS) & STATUS_GC_ACTIVE:
                 await self.quiesce()
-                break
+                return thresholds
             if self.cycle - start > GC_SETTLE_LIMIT:
                 self.fail(f"GC still active {GC_SETTLE_LIMIT} cycles after it was told to stop")
+
+    async def check_superblock_counts(self, map_loss=False):
+        """Compare both counts of every superblock with the L2P and directory seen at the ports.
+
+        Every user LBA is read back, and the PPA of each read descriptor counts for its
+        superblock. The newest programmed page of each segment counts as its directory
+        entry. With map_loss a valid count may exceed the L2P's, by the leftover counts
+        that LOST entries leave until their superblock is collected.
+        """
+        # Stop GC, so that nothing moves data while the counts are taken
+        thresholds = await self.stop_gc()
         valid, pages = probes.superblock_counts(self.dut, self.geometry.superblocks)
         expected_pages = self.nand.map_page_counts()
         lbas_of_slot = {}
