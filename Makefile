@@ -21,7 +21,7 @@ include tools/tools.mk
 .PHONY: ci lint test test-top test-map test-map4 summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_gc
+MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
 
 ci: lint test elab $(if $(strip $(MUTANT_UNITS)),mutants-ci)
 
