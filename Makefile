@@ -89,7 +89,10 @@ TEST_TIMEOUT ?= 3600
 EXTRA_SEED_MODULES ?= test_smoke test_reset
 EXTRA_SEEDS ?= 2 3 4
 SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-seed%))
-TESTS ?= $(top_MODULES) $(map_MODULES) $(map4_MODULES) $(SEED_RUNS)
+# The GC cases of the 4-unit bench take over an hour together, so make test
+# leaves them out and make test-map4 runs them
+OUTSIDE_TEST ?= test_map4_gc test_map4_failures
+TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
