@@ -24,12 +24,18 @@ do not fail the run.
   data for 2,414 of the 4,168 cycles of a wear-leveling move while the pool
   is above ``GC_LOW``, where the test allows at most half of the move. The
   cause has not been found.
-* ``test_gc_race.gc_race`` and ``test_map4_gc.map4_gc_race``: the test
-  passes its 2,500,000-cycle watchdog with the design still making progress
-  (16,612 commands accepted by cycle 2,160,000). The test starts GC with
-  eight superblocks used, so the early victims are nearly fully live and
-  the placement credit lets the host place about one unit for each
-  relocation. No check of the test had failed when the watchdog fired.
+* ``test_gc_race.gc_race``: the test passes its 2,500,000-cycle watchdog
+  with the design still making progress (16,612 commands accepted by cycle
+  2,160,000). The test starts GC with eight superblocks used, so the early
+  victims are nearly fully live and the placement credit lets the host
+  place about one unit for each relocation. No check of the test had failed
+  when the watchdog fired.
+* ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
+  reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
+  pages stream four times the beats. The other cases of
+  ``test_map4_failures`` and ``map4_gc_race`` were not run to their end
+  before this landing. ``make test`` leaves both modules out because they
+  take over an hour, and ``make test-map4`` runs them.
 
 Missing features
 ----------------
@@ -75,6 +81,12 @@ Missed targets and timing
 
 Weaknesses
 ----------
+
+* Two of the six mutant rows of the collector survive their tests: m34
+  (the traversal report flag of a summary bank held set) and m36 (a re-read
+  after a failed program waiting for two free GC slots instead of one). The
+  collector's rows therefore stay out of the CI mutant run, as do those of
+  any unit whose tests do not all pass.
 
 * A retire report lists at most four failed die groups of a superblock. If
   more of its die groups fail, the retirement walk reads the others. No L2P
