@@ -171,8 +171,10 @@ map      ``dv/map_tb/test_map*.py``     ``cfl_map`` ``test``
 map4     ``dv/tests/test_map4_*.py``    ``cfl_top`` ``map4``
 ======== ============================== =========== =============
 
-``make test-top``, ``make test-map`` and ``make test-map4`` run one bench,
-and ``make test_gc_race`` runs one module. ``TESTCASE`` picks cases within a
+``make test`` leaves out ``test_map4_gc`` and ``test_map4_failures``
+(``OUTSIDE_TEST``), whose GC cases take over an hour together, so CI does
+not run them. ``make test-top``, ``make test-map`` and ``make test-map4``
+run one whole bench, and ``make test_gc_race`` runs one module. ``TESTCASE`` picks cases within a
 module. Every module runs on both simulators, except ``test_gc_*``,
 ``test_map4_*`` and ``test_write_target``, which run on the first simulator
 only (``FIRST_SIM_ONLY``) because Verilator runs them several times slower.
