@@ -82,7 +82,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (about forty minutes on eight cores, most of it in the garbage-collection tests) |
+| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (29 minutes on eight cores in the last clean run, most of it in the garbage-collection tests) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make test` | every cocotb test except the GC cases of the 4-unit bench, on both simulators except the long garbage-collection tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
