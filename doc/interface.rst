@@ -512,22 +512,65 @@ A failed check sends the unit down the plain read path, and each reason has
 its counter. Without the host-held map every HMREAD counts under the
 disabled reason.
 
-EXPORT takes a free slot, or the slot that already holds the subregion, and
-writes the next generation into it before clearing its dirty bitmap. It then
-reads the subregion's 4,096 L2P entries in LBA order, signs each, and sends
-one beat per entry, ``tlast`` on the last. The response follows the last
-beat. Exports run one at a time. A write, unmap or GC move of an LBA after
-its slot was cleared sets its dirty bit. DEACTIVATE frees the slot. The
-generation counter starts at 1 after each key load and is exhausted at
-65,535, after which EXPORT completes with ROTATE_KEY.
+A host-mapped read that passes the first four checks reads the entry's PPA
+into the unit's slot and joins the read epoch in the cycle its dirty bit is
+read, like a plain read that resolves its PPA. A completion with a fail bit
+completes the unit with MEDIA_ERROR and counts as a read failure. A
+completion whose OOB is not DATA with the unit's LBA falls back with reason
+OOB. A unit that falls back looks up L2P and continues exactly as a READ
+unit, so it can still end with INTEGRITY or MEDIA_ERROR. Every HMREAD unit
+counts once as a read unit, and at most once as a fallback.
 
-Key rotation starts when software writes ``CTRL.ROTATE``. No verify or sign
-starts, every pipe finishes, an export in progress ends with ROTATE_KEY,
-every slot is freed, the staged key and nonce become current, the epoch
-rises by one and the generation counter restarts. HMREADs that arrive
-meanwhile wait. A reload hint (``hint_valid``, ``hint_subregion``) goes out
-on the next response after a slot's dirty count passes ``HINT_THRESHOLD``,
-once per crossing.
+EXPORT takes the slot that already holds the subregion, or else the
+lowest-numbered free slot, and writes the next generation into it before
+clearing its dirty bitmap and dirty count. It then reads the subregion's
+4,096 L2P entries in LBA order, signs each under the current key and epoch
+with the slot's new generation, and sends one beat per entry, ``tlast`` on
+the last. The response (OK) follows the acceptance of the last beat. A
+write, unmap or GC move of an LBA after its slot was cleared sets its dirty
+bit, so an entry exported with an older value is never used. An entry that
+is not MAPPED is exported as stored, and a host-mapped read of it falls
+back with reason TYPE.
+
+EXPORT and DEACTIVATE commands are carried out one at a time, in acceptance
+order, so a DEACTIVATE accepted during an export waits for the export's
+response. EXPORT completes at once, with no beat, and leaves every slot as
+it was:
+
+* with NO_SLOT if the subregion holds no slot and every slot is active,
+* with ROTATE_KEY if no key is loaded or the generation counter is
+  exhausted, which is checked first.
+
+DEACTIVATE frees the subregion's slot and completes with OK, also when the
+subregion holds no slot. A freed slot's entries fail the SUBREGION check
+from then on.
+
+The generation counter starts at 1 when a key is loaded (by each rotation).
+Each EXPORT that takes a slot takes the counter's value and increments it.
+Once generation 65,535 has been taken the counter is exhausted
+(``STATUS`` bit 7) until the next rotation. ``GENERATION`` shows the value
+the next EXPORT would take.
+
+Key rotation starts when software writes ``CTRL.ROTATE``. The staged key and
+nonce are copied when the rotation starts, so writes of the staging
+registers during a rotation apply to the next one. No verify or sign starts,
+every verify and sign already started finishes under the old key, an export
+in progress ends with ROTATE_KEY, every slot is freed, the copied key and
+nonce become current, the epoch rises by one and the generation counter
+restarts at 1. An export cut short by a rotation sends no beat after the
+rotation starts, except the entries already signed, and its last beat sent
+carries ``tlast``. HMREAD units, EXPORT and DEACTIVATE that arrive during a
+rotation wait for its end. ``STATUS`` shows the key state as rotating from the
+``CTRL.ROTATE`` write until the new epoch is current, then as loaded.
+
+Each slot counts its set dirty bits. A dirty-bit set that raises a slot's
+count from ``HINT_THRESHOLD`` to ``HINT_THRESHOLD`` + 1 makes a reload hint
+pending for that slot's subregion. A pending hint leaves on the next
+response that the block sends, whatever its tag, with ``hint_valid`` set and
+the subregion in ``hint_subregion``. One response carries at most one hint,
+and pending hints leave lowest slot first. A pending hint is dropped when
+its slot is cleared by an export or freed. A set of a bit that is already
+set changes nothing.
 
 Registers
 ---------
@@ -933,8 +976,8 @@ flash live                       cfl_fsch       cfl_map,       1 bit
 read-only                        cfl_alloc      cfl_cmd        1 bit
 ================================ ============== ============== ======================
 
-Until cfl_gc and cfl_hmap are instantiated, their inputs to other units are
-tied inactive in ``cfl_top`` and the dirty-bit set is always ready.
+Without ``cfl_hmap`` (``HOST_MAP_EN`` 0) its inputs to other units are tied
+inactive in ``cfl_top`` and the dirty-bit set is always ready.
 
 A ``vdelta_t`` moves one count from ``dec_sb`` (when ``dec_valid`` is set)
 to ``inc_sb`` (when ``inc_valid`` is set), and ``amount`` is 1. With
@@ -1090,6 +1133,84 @@ resolves it (``joined`` and ``epoch`` in ``mrsp_t``), and ``cfl_cmd`` sends
 an epoch leave with the same bit when the read completes. A GC victim flips
 the bit after its last CAS and waits until the old epoch's counter is zero
 before the erase.
+
+Host-held map between units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cfl_hmap`` is present when ``HOST_MAP_EN`` is 1. Without it ``cfl_top``
+ties the dirty-bit set ready high, never asserts the export stream, and
+``cfl_cmd`` answers EXPORT and DEACTIVATE with UNSUPPORTED and sends every
+HMREAD unit down the plain path.
+
+==================================== ========== ========== =====================
+Interface                            From       To         Payload
+==================================== ========== ========== =====================
+verify request (``hvr``)             cfl_cmd    cfl_hmap   ``hvr_req_t``
+verify answer (no ready)             cfl_hmap   cfl_cmd    ``hvr_rsp_t``
+host-map command (``hmc``)           cfl_cmd    cfl_hmap   ``hmc_req_t``
+host-map response (``hmr``)          cfl_hmap   cfl_cmd    ``hmc_rsp_t``
+reload hint                          cfl_hmap   cfl_cmd    subregion
+dirty-bit set                        cfl_map    cfl_hmap   LBA
+export read (``xrd``)                cfl_hmap   cfl_map    LBA
+export read answer (no ready)        cfl_map    cfl_hmap   LBA, ``l2p_t``
+epoch join (``hjoin``, no ready)     cfl_hmap   cfl_map    1 bit
+current epoch (no ready)             cfl_map    cfl_hmap   1 bit
+rotate request                       cfl_csr    cfl_hmap   staged key and nonce
+key state, epoch, generation,        cfl_hmap   cfl_csr    2, 16, 16 and 1 bits
+exhausted (no ready)
+==================================== ========== ========== =====================
+
+``cfl_cmd`` sends one verify request for an HMREAD unit once the unit is
+ordered, with the unit's ID, its LBA and the command's entry. ``cfl_hmap``
+answers every request exactly once, in any order, with the unit's ID,
+``pass`` and, when ``pass`` is clear, the fallback reason (TAG, TYPE,
+SUBREGION or DIRTY). With ``pass`` set the unit has joined the read epoch
+given in the answer. ``cfl_hmap`` asserts the epoch join in the cycle it
+reads the unit's dirty bit and takes the epoch bit from ``cfl_map`` in that
+cycle, and ``cfl_map`` counts the join for that epoch as it does for its own
+lookups. ``cfl_cmd`` then issues the host read at the entry's PPA, sends the
+epoch leave when the read completes, falls back with reason OOB on a wrong
+OOB, and counts every fallback reason. A verify request is not taken during
+a rotation.
+
+The dirty-bit set is acknowledged (ready) once the bit is written, or at
+once when no active slot holds the LBA's subregion. A check that reads the
+bit after the acknowledgement sees it set. ``cfl_map`` holds a WRITE or
+UNMAP unit's response, and a GC CAS answer, until the set is acknowledged,
+so a GC victim flips the read epoch only after its moves are visible to
+every later check.
+
+``cfl_cmd`` accepts EXPORT and DEACTIVATE as before (legality, tag table)
+and hands them on as a host-map command with their tag and subregion. The
+host-map response carries the tag and status, and ``cfl_cmd`` sends it as
+the command's response. ``cfl_hmap`` takes the next command only after it
+has sent the response of the one before.
+
+The export reads L2P ahead through the export read port of ``cfl_map``.
+Answers of one segment come back in request order, but answers of different
+segments can pass each other, because a miss waits for its fill while a
+later hit does not, so ``cfl_hmap`` puts them back into LBA order before
+signing. An export read is a plain lookup. It joins no epoch and changes no
+state.
+
+The reload hint is offered while a hint is pending (valid, subregion).
+``cfl_cmd`` attaches it to the response it sends next, and asserts the hint's
+ready in the cycle that response is accepted.
+
+``cfl_csr`` asserts the rotate request from the ``CTRL.ROTATE`` write until
+``cfl_hmap`` takes it, and shows the key state as rotating meanwhile. While a
+request is taken, ``cfl_hmap`` copies the staged key and nonce. ``cfl_hmap``
+reports the key state (0 unset, 1 loaded, 2 rotating), the current epoch,
+the next generation and the exhausted flag, which ``cfl_csr`` shows in
+``STATUS``, ``EPOCH`` and ``GENERATION``.
+
+Inside ``cfl_hmap`` the four HMAC pipes sit behind one job port. A job
+carries a 16-byte message and an ID, and its 64-bit MAC returns a fixed
+number of cycles after the job was taken, so results leave in job order, at
+most one per cycle. Verifies are started ahead of signs. Each pipe runs one
+SHA-256 round per cycle, an inner block from the stored ipad midstate and
+an outer block from the stored opad midstate. A rotation forms the two
+midstates of the new key on one pipe while the others are idle.
 
 Map pipeline
 ~~~~~~~~~~~~

@@ -210,6 +210,52 @@ package cfl_pkg;
     logic [SUBREGION_W-1:0] hint_subregion;
   } hrsp_t;
 
+  // Host-held map verify, commands and fallback reasons
+  typedef enum logic [2:0] {
+    HFB_NONE      = 3'd0,
+    HFB_TAG       = 3'd1,
+    HFB_TYPE      = 3'd2,
+    HFB_SUBREGION = 3'd3,
+    HFB_DIRTY     = 3'd4,
+    HFB_OOB       = 3'd5
+  } hfb_e;
+
+  typedef struct packed {
+    logic [UID_W-1:0] uid;
+    logic [LBA_W-1:0] lba;
+    hmentry_t         entry;
+  } hvr_req_t;
+
+  typedef struct packed {
+    logic [UID_W-1:0] uid;
+    logic             pass;
+    hfb_e             reason;
+    logic             epoch;
+  } hvr_rsp_t;
+
+  typedef enum logic {
+    HMC_EXPORT     = 1'b0,
+    HMC_DEACTIVATE = 1'b1
+  } hmc_op_e;
+
+  typedef struct packed {
+    hmc_op_e                op;
+    logic [TAG_W-1:0]       tag;
+    logic [SUBREGION_W-1:0] subregion;
+  } hmc_req_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    hstat_e           status;
+  } hmc_rsp_t;
+
+  // Key state shown in STATUS
+  typedef enum logic [1:0] {
+    KEY_UNSET    = 2'd0,
+    KEY_LOADED   = 2'd1,
+    KEY_ROTATING = 2'd2
+  } key_state_e;
+
   // Unit requests into the map
   typedef enum logic [1:0] {
     MREQ_LOOKUP = 2'd0,
