@@ -67,6 +67,7 @@
 #define CFL_GC_START_MASK               0x000003FFu
 #define CFL_GC_STOP_MASK                0x000003FFu
 #define CFL_GC_RESERVE_MASK             0x0000000Fu
+#define CFL_GC_LOW_MASK                 0x000003FFu
 #define CFL_WL_LIMIT_MASK               0x0000FFFFu
 #define CFL_WL_INTERVAL_MASK            0x000000FFu
 #define CFL_AGING_LIMIT_MASK            0x000000FFu
