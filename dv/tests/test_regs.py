@@ -19,6 +19,7 @@ from tb.traffic import Mix, random_traffic, test_seed, timeout_ns
 MAX_CYCLES = 150_000
 ADDRESS_SPACE = range(0, 1 << 12, 4)
 IDLE_HOLD = 3_000
+CLEAR_POLLS = 20
 SCALE = 1 / 5000
 
 # STATUS, CTRL and POOL fields
@@ -421,7 +422,7 @@ async def regs_counter_pairs_under_traffic(dut):
             ceiling = upper(name)
 
             # Let traffic change the counter before the high word is read
-            await wait_cycles(rng.randint(0, 40))
+            await wait_cycles(rng.randint(1, 40))
             later = lower(name)
             high = await apb.read(counter_address(index) + 4)
         transfer = await watch.after(start)
@@ -752,10 +753,16 @@ async def regs_status_gc_active(dut):
     findings.check(f"STATUS with {free} free, GC_START {superblocks - 1}, GC_STOP "
                    f"{superblocks}", hex(STATUS_GC_ACTIVE), hex(status & STATUS_GC_ACTIVE))
 
-    # GC_STOP at the pool level stops it; no victim is in progress, as nothing is closed
+    # GC keeps running with GC_START below the pool, until the pool reaches GC_STOP
+    await access(env, watch, REG_GC_START, 0)
+    status = await read_status(env, watch)
+    findings.check(f"STATUS with {free} free after GC_START = 0, GC_STOP {superblocks}",
+                   hex(STATUS_GC_ACTIVE), hex(status & STATUS_GC_ACTIVE))
+
+    # GC_STOP at the pool level stops it. No victim is in progress, as nothing is closed
     await access(env, watch, REG_GC_STOP, free)
     written = env.cycle
-    for polls in range(20):
+    for polls in range(CLEAR_POLLS):
         status = await read_status(env, watch)
         if not status & STATUS_GC_ACTIVE:
             break
@@ -831,14 +838,18 @@ async def regs_status_map_loss(dut):
     status = await read_status(env, watch)
     findings.check("STATUS after CTRL = 0", hex(STATUS_MAP_LOSS), hex(status & STATUS_MAP_LOSS))
 
-    # A full write clears it by the next read
-    await access(env, watch, REG_CTRL, CTRL_CLEAR_MAP_LOSS)
-    status = await read_status(env, watch)
-    findings.check("STATUS read right after CTRL.CLEAR_MAP_LOSS", 0, status & STATUS_MAP_LOSS)
-    for _ in range(20):
+    # A full write clears it. The specification gives no latency for the clear, so a few
+    # reads are allowed and the latency is logged
+    transfer = await access(env, watch, REG_CTRL, CTRL_CLEAR_MAP_LOSS)
+    written = transfer.cycle
+    for reads in range(1, CLEAR_POLLS + 1):
+        status = await read_status(env, watch)
         if not status & STATUS_MAP_LOSS:
             break
-        status = await read_status(env, watch)
+    env.log.info("map loss read clear on STATUS read %d, %d cycles after the CTRL write",
+                 reads, env.cycle - written)
+    findings.check(f"STATUS within {CLEAR_POLLS} reads of CTRL.CLEAR_MAP_LOSS", 0,
+                   status & STATUS_MAP_LOSS)
 
     # Entries stay LOST until rewritten, without raising map loss again
     command = await env.run(HOP_READ, lost_segment * seg + 2, 4)
@@ -850,10 +861,9 @@ async def regs_status_map_loss(dut):
     status = await read_status(env, watch)
     findings.check("STATUS at the end", hex(STATUS_SWEEP_DONE | STATUS_FLASH_LIVE),
                    hex(status & ~STATUS_GC_ACTIVE))
-    findings.close("map loss")
     seen = await env.check_counters()
-    if seen["READ_FAILS"]:
-        env.fail("a failed map page read counted in READ_FAILS")
+    findings.check("READ_FAILS after a failed map page read", 0, seen["READ_FAILS"])
+    findings.close("map loss")
     await env.finish()
 
 
