@@ -9,8 +9,10 @@ from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, READ_ONLY_REGIST
                              REG_STATUS, WRITE_ONLY_REGISTERS, counter_address,
                              is_read_only, open_streams, read_only_retirements,
                              read_write_registers)
-from model.encodings import (HOP_FLUSH, HOP_ILLEGAL, HOP_READ, HOP_UNMAP, HOP_WRITE, POOL_HOST,
-                             STATUS_NAMES, ST_INTEGRITY, ST_MEDIA_ERROR, ST_READ_ONLY)
+from model.encodings import (FOP_PROGRAM, FOP_READ, HOP_FLUSH, HOP_ILLEGAL, HOP_READ,
+                             HOP_UNMAP, HOP_WRITE, MSLOT_GC_SUMMARY_BASE, POOL_GC, POOL_HOST,
+                             POOL_META, STATUS_NAMES, ST_INTEGRITY, ST_MEDIA_ERROR,
+                             ST_READ_ONLY)
 from model.nand_model import Timing
 from tb.env import CLOCK_PERIOD_PS, Backpressure, CflEnv
 from tb.gc_traffic import program_has
@@ -34,6 +36,7 @@ KEY_LOADED = 1
 CTRL_ROTATE = 1 << 0
 CTRL_CLEAR_MAP_LOSS = 1 << 1
 POOL_FIELD_MASK = 0x7FF
+GC_SUMMARY_MSLOTS = (MSLOT_GC_SUMMARY_BASE, MSLOT_GC_SUMMARY_BASE + 1)
 
 # Counters whose pairs are read while traffic runs, with the testbench figure
 # that bounds each from above
@@ -945,12 +948,43 @@ async def regs_counter_events(dut):
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 2), timeout_unit="ns")
 async def regs_counter_program_fail(dut):
-    """A host program failure counts once, and its superblock is walked and retired."""
+    """A host program failure, its retirement walk, and a CAS lost to a host overwrite."""
     env = CflEnv(dut, test_seed("regs_counter_program_fail"), max_cycles=MAX_CYCLES * 2)
     await env.start()
     watch = ApbWatch(env)
     left = env.nand.fail_program_when(lambda op: program_has(op, pool=POOL_HOST) and
                                       op.beats[0].page >= 2)
+
+    # Hold the flash side at the first relocation program, so that host writes of its
+    # LBAs are answered before its program is done and its CASes must fail
+    relocated = []
+
+    def hold_relocation(op):
+        if relocated or op.op != FOP_PROGRAM or not program_has(op, pool=POOL_GC):
+            return
+        env.nand.paused = True
+        for beat in op.beats:
+            for unit in range(4):
+                if beat.unit_mask >> unit & 1 and beat.slots[unit].pool == POOL_GC:
+                    relocated.append(beat.oobs[unit].lba)
+
+    async def overwrite_relocated():
+        while not relocated:
+            await wait_cycles(10)
+        targets = sorted(set(relocated))[:4]
+        env.log.info("cycle %d: relocation program of LBAs %s held, overwriting %s",
+                     env.cycle, sorted(set(relocated)), targets)
+        commands = [await env.submit(HOP_WRITE, lba, 1) for lba in targets]
+        for _ in range(500):
+            if all(command.response is not None for command in commands):
+                break
+            await wait_cycles(10)
+        answered = all(command.response is not None for command in commands)
+        env.nand.paused = False
+        return answered
+
+    env.nand.on_descriptor.append(hold_relocation)
+    overwrite = cocotb.start_soon(overwrite_relocated())
     lba = 0
     while left[0] and lba < 4_096:
         await env.run(HOP_WRITE, lba, 64)
@@ -959,10 +993,100 @@ async def regs_counter_program_fail(dut):
         env.fail("no host program of page 2 or above was offered")
     await env.run(HOP_FLUSH)
     await poll_retired(env, watch, 1)
+    answered = await overwrite
+    if not answered:
+        env.fail("host overwrites of held relocations were not answered with the flash held")
     await env.quiesce()
     seen = await env.check_counters()
     zero = [name for name in ("PROGRAM_FAILS", "RETIRED", "GC_VICTIMS", "GC_RELOCATIONS",
-                              "PROG_GC_UNITS") if not seen[name]]
+                              "GC_CAS_FAILS", "PROG_GC_UNITS") if not seen[name]]
     if zero:
         env.fail(f"counters the program failure should raise stayed zero: {zero}")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES * 4), timeout_unit="ns")
+async def regs_counter_map_loss_cleared(dut):
+    """Victims that hold counts of LOST entries are cleared, erased and counted."""
+    env = CflEnv(dut, test_seed("regs_counter_map_loss_cleared"), max_cycles=MAX_CYCLES * 4,
+                 stall_cycles=100_000)
+    await env.start()
+    watch = ApbWatch(env)
+    seg = env.geometry.seg_entries
+    segments = env.geometry.segments
+    superblocks = env.geometry.superblocks
+
+    # Two superblocks of data in segment 0, then dirty every other segment so that
+    # segment 0 is written back, and read them so that it stays evicted
+    for lba in range(0, seg, 256):
+        await env.run(HOP_WRITE, lba, 256)
+    await env.run(HOP_FLUSH)
+    for segment in range(1, segments):
+        await env.run(HOP_WRITE, segment * seg, 1)
+    await env.run(HOP_FLUSH)
+    for segment in range(1, segments):
+        await env.run(HOP_READ, segment * seg, 1)
+    await env.quiesce()
+    location = newest_map_page(env, 0)
+    if location is None:
+        env.fail("segment 0 has no map page in flash")
+
+    # Superblocks whose valid counts hold segment 0's entries
+    where = {}
+    for (_, _, sb), block in env.nand.blocks.items():
+        for records in block.pages.values():
+            if isinstance(records, list):
+                for record in records:
+                    where[record.content] = sb
+    leftover = {where[env.model.data[lba]] for lba in range(seg) if lba in env.model.data}
+    env.log.info("segment 0 data lies in superblocks %s", sorted(leftover))
+
+    # The map page of segment 0 fails, so its entries are LOST and map loss is set
+    env.nand.fail_read(*location)
+    env.model.mark_lost(range(seg))
+    command = await env.run(HOP_READ, 0, 1)
+    if command.status != ST_MEDIA_ERROR:
+        env.fail(f"READ of a LOST entry answered {STATUS_NAMES[command.status]}")
+    status = await read_status(env, watch)
+    if not status & STATUS_MAP_LOSS:
+        env.fail(f"STATUS {status:#x} without map loss after a failed map page read")
+
+    # Record the victims walked from here on by their summary reads. A victim is
+    # released into the pool unerased, so its erase can come much later
+    walked = set()
+
+    def summary_read(op):
+        if op.op == FOP_READ and any(
+                slot.pool == POOL_META and slot.index // 4 in GC_SUMMARY_MSLOTS
+                for beat in op.beats for slot in beat.slots):
+            walked.add(op.beats[0].sb)
+    env.nand.on_descriptor.append(summary_read)
+
+    # Start GC by taking more superblocks, and run until a victim has been cleared
+    await access(env, watch, REG_GC_START, superblocks - 1)
+    await access(env, watch, REG_GC_STOP, superblocks)
+    lba = seg
+    cleared = 0
+    while not cleared and lba + 256 <= 4 * seg:
+        await env.run(HOP_WRITE, lba, 256)
+        lba += 256
+        cleared = await env.read_counter(COUNTER_INDEX["MAP_LOSS_CLEARED"])
+    for _ in range(200):
+        if cleared:
+            break
+        await wait_cycles(500)
+        cleared = await env.read_counter(COUNTER_INDEX["MAP_LOSS_CLEARED"])
+    env.log.info("cycle %d: MAP_LOSS_CLEARED %d", env.cycle, cleared)
+    if not cleared:
+        env.fail("GC cleared no leftover count under map loss")
+
+    # Every walked victim is released by the time the final checks have stopped GC, and
+    # each that held counts of LOST entries is cleared
+    def walked_leftover(seen):
+        victims = leftover & walked
+        walked_leftover.__doc__ = (f"{len(victims)}, the victims {sorted(victims)} that "
+                                   f"held counts of LOST entries")
+        return seen == len(victims)
+    env.counter_overrides["MAP_LOSS_CLEARED"] = walked_leftover
+    env.expect_status_bits = STATUS_MAP_LOSS
     await env.finish()
