@@ -909,6 +909,13 @@ async def regs_counter_events(dut):
     """Error counters driven above zero and compared with what the testbench caused."""
     env = CflEnv(dut, test_seed("regs_counter_events"), max_cycles=MAX_CYCLES)
     await env.start()
+    seg = env.geometry.seg_entries
+
+    # Seventeen dirty segments evict segment 0, whose writeback then waits unprogrammed in
+    # the map stream's open die group, so the miss to it fills by SLOT_READ
+    for segment in range(17):
+        await env.run(HOP_WRITE, segment * seg + 1, 1)
+    await env.run(HOP_READ, 0, 2)
 
     # Illegal commands and a busy tag
     for op, lba, length in ((HOP_ILLEGAL, 0, 1), (HOP_READ, 0, 0),
@@ -939,10 +946,26 @@ async def regs_counter_events(dut):
 
     seen = await env.check_counters()
     zero = [name for name in ("INVALID_COMMANDS", "BUSY_TAG_DROPS", "UNKNOWN_COMPLETIONS",
-                              "READ_FAILS", "INTEGRITY_ERRORS", "PROG_PAD_UNITS")
-            if not seen[name]]
+                              "READ_FAILS", "INTEGRITY_ERRORS", "PROG_PAD_UNITS",
+                              "MAP_WRITEBACKS") if not seen[name]]
     if zero:
         env.fail(f"counters the test drove stayed zero: {zero}")
+
+    # The register table counts map page READs without SLOT_READs, and writebacks as they
+    # are streamed out, which the counts taken so far tell apart
+    counts = env.nand.counts
+    programmed = counts["map"] // env.geometry.map_page_units
+    env.log.info("%d map page READs, %d SLOT_READs, %d writebacks streamed, %d programmed",
+                 counts["map_reads"], counts["slot_reads"], env.writeback_frames, programmed)
+    if not counts["slot_reads"] or env.writeback_frames == programmed:
+        env.fail("no SLOT_READ, or every streamed writeback programmed, so the map counters "
+                 "are not told apart")
+    findings = Findings(env)
+    findings.check("MAP_READS after a fill by SLOT_READ", counts["map_reads"],
+                   seen["MAP_READS"])
+    findings.check("MAP_WRITEBACKS with a writeback streamed but not programmed",
+                   env.writeback_frames, seen["MAP_WRITEBACKS"])
+    findings.close("map counters")
     await env.finish()
 
 
