@@ -259,6 +259,97 @@ Test                                               Covers                       
                                                    hot LBAs with a ready share of 50%                 interface
 ================================================== ================================================== ========================= ==========================
 
+These tests cover the register file, the counters and the reset of the
+register state. Each records every APB transfer at the ports and fails on a
+wait state, because every access takes two cycles. A counter pair read under
+traffic cannot show the capture of the upper 16 bits, because no simulation
+drives a counter past 2^32, so ``regs_counter_pairs_under_traffic`` checks
+that the high word is zero and that the low word lies between what the
+testbench had seen answered before the read and accepted or programmed
+after it.
+
+================================================== ================================================== ========================= ==========================
+Test                                               Covers                                             Specification section     Finding or required case
+================================================== ================================================== ========================= ==========================
+``test_regs.regs_address_space``                   Every word address of the 4 KiB space read from    Registers, Placement
+                                                   reset and then written: reset values, PSLVERR for
+                                                   unmapped addresses, writes to read-only registers
+                                                   and counters and reads of CTRL, KEY0 to KEY7 and
+                                                   KEY_NONCE, with no other register changed. Random
+                                                   values, all ones, all zeros and alternating bits
+                                                   in every read-write register read back through
+                                                   its field mask, every partial strobe on every
+                                                   read-write and write-only register, and PPROT
+                                                   ignored. ``GC_RESERVE`` at all ones turns the
+                                                   block read-only as the read-only rule predicts
+``test_regs.regs_counter_pairs_under_traffic``     700 random commands with a ready share of 60%      Registers
+                                                   while low-high pairs of ``HOST_WRITE_UNITS``,
+                                                   ``HOST_READ_UNITS``, ``PROG_HOST_UNITS`` and
+                                                   ``ERASES`` are read with 1 to 40 cycles between
+                                                   the words. The high word is zero, the low word
+                                                   never falls and lies within the testbench's
+                                                   bounds, and at least ten pairs see the counter
+                                                   move between their two reads
+``test_regs.regs_reset_under_traffic``             Every read-write register at a value other than    Reset, Registers, Flash   Reset under traffic
+                                                   its reset value and the key staged, then a reset   idle and reset
+                                                   3,000 to 8,000 cycles into random traffic with
+                                                   the flash times scaled by 1/5,000 and the flash
+                                                   side held. An APB read of ``GC_STOP`` and a WRITE
+                                                   both fall in the first cycle after the sweep.
+                                                   While ``i_flash_idle`` is held low for 3,000
+                                                   cycles every register and counter reads its reset
+                                                   value, ``STATUS`` shows only the sweep done and
+                                                   ``POOL`` every superblock free. The late
+                                                   completions are then counted as stale
+``test_regs.regs_ready_low_in_reset``              An APB read of ``ID`` held in its access phase     Reset, Registers          Reset under traffic
+                                                   from reset on. ``o_pready`` stays low in reset
+                                                   and during the sweep, and the read completes in
+                                                   the first ready cycle with the identifier
+``test_regs.regs_status_read_only``                Seven erase failures leave the block writable and  Registers, Placement,     R12
+                                                   the eighth turns it read-only. ``STATUS``, the     Failures
+                                                   retired field of ``POOL``, ``ERASE_FAILS`` and
+                                                   ``RETIRED`` follow, and WRITE and UNMAP answer
+                                                   READ_ONLY
+``test_regs.regs_status_gc_active``                ``GC_START`` 63 and ``GC_STOP`` 64, then the       Registers, Garbage
+                                                   streams take superblocks. ``STATUS`` shows GC      collection and pacing
+                                                   active, still with ``GC_START`` lowered to 0, and
+                                                   no longer within 20 reads once ``GC_STOP`` is at
+                                                   the pool level
+``test_regs.regs_status_map_loss``                 The map page of segment 5 fails its reads. The     Registers, Failures, Map
+                                                   read answers MEDIA_ERROR and ``STATUS`` shows map  cache
+                                                   loss, which a CTRL write with a partial strobe or
+                                                   without the bit leaves set and
+                                                   ``CTRL.CLEAR_MAP_LOSS`` clears within 20 reads.
+                                                   Lost LBAs read MEDIA_ERROR until rewritten, and
+                                                   ``READ_FAILS`` stays zero
+``test_regs.regs_status_key_loaded``               The key and nonce staged and ``CTRL.ROTATE``       Registers, Host-held map
+                                                   written. The key state reads loaded within 5,000
+                                                   cycles, ``EPOCH`` 1 and ``GENERATION`` 1
+``test_regs.regs_counter_events``                  Illegal commands, a busy tag, two stray            Registers, Map cache,
+                                                   completions, a failed unit read, an OOB of         Completions
+                                                   another LBA and a padded FLUSH, each counted. A
+                                                   miss filled by SLOT_READ is not a map read, and a
+                                                   writeback counts once streamed, before its
+                                                   program
+``test_regs.regs_counter_program_fail``            A host program of page 2 or above fails and its    Failures, Garbage
+                                                   superblock is walked and retired. Four LBAs of     collection and pacing
+                                                   the first relocation program are overwritten
+                                                   while the flash side holds it, so their CASes
+                                                   fail. ``PROGRAM_FAILS``, ``RETIRED``,
+                                                   ``GC_VICTIMS``, ``GC_RELOCATIONS`` and
+                                                   ``GC_CAS_FAILS`` rise
+``test_regs.regs_counter_map_loss_cleared``        Segment 0 fills three superblocks and its map      Garbage collection and    R13
+                                                   page fails its reads. GC is started, and           pacing, Failures
+                                                   ``MAP_LOSS_CLEARED`` must equal the walked
+                                                   victims that held counts of LOST entries
+================================================== ================================================== ========================= ==========================
+
+``make test-model`` also checks the register header. A pytest case compiles a
+program that includes ``sw/cfl_regs.h`` with the system C compiler (``cc``)
+and compares every offset, field, counter index, status code and reset value
+with the register table of the transaction model, and fails when ``cc`` is
+missing or the header defines a macro that the check does not cover.
+
 These tests cover garbage collection, failures and the map stream.
 
 ======================================================== ================================================== ========================= ==========================
