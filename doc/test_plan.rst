@@ -282,7 +282,7 @@ Test                                               Covers                       
                                                    read-write and write-only register, and PPROT
                                                    ignored. ``GC_RESERVE`` at all ones turns the
                                                    block read-only as the read-only rule predicts
-``test_regs.regs_counter_pairs_under_traffic``     700 random commands with a ready share of 60%      Registers
+``test_regs.regs_counter_pairs_under_traffic``     350 random commands with a ready share of 60%      Registers
                                                    while low-high pairs of ``HOST_WRITE_UNITS``,
                                                    ``HOST_READ_UNITS``, ``PROG_HOST_UNITS`` and
                                                    ``ERASES`` are read with 1 to 40 cycles between

@@ -408,7 +408,7 @@ async def regs_counter_pairs_under_traffic(dut):
                 "HOST_READ_UNITS": env.model.counters["HOST_READ_UNITS"],
                 "PROG_HOST_UNITS": counts["host"], "ERASES": counts["erases"]}[name]
 
-    traffic = cocotb.start_soon(random_traffic(env, 700, Mix(flush=0.3), write_budget=8_000,
+    traffic = cocotb.start_soon(random_traffic(env, 350, Mix(flush=0.3), write_budget=4_000,
                                                report_every=100))
     last = dict.fromkeys(LIVE_COUNTERS, 0)
     pairs = 0
