@@ -579,7 +579,8 @@ The register file is an APB4 slave with 32-bit registers at word addresses.
 Every access completes in two cycles (``o_pready`` is high in the access
 phase). An access to an unmapped address, a write to a read-only register, a
 read of a write-only register or a write with ``i_pstrb`` other than 4'hF
-completes with ``o_pslverr`` and changes nothing.
+completes with ``o_pslverr`` and changes nothing. The effect of a register
+write shows in ``STATUS`` and ``POOL`` within 8 cycles of the access.
 
 ======== ================= ====== ============ ===================================
 Address  Name              Access Reset        Fields
@@ -650,7 +651,8 @@ n   Counter                     Counts
 4   PROG_MAP_UNITS              map page units programmed
 5   PROG_SUMMARY_UNITS          summary units programmed
 6   PROG_PAD_UNITS              pad units programmed
-7   ERASES                      superblock erases completed
+7   ERASES                      superblock erases in which every die's
+                                erase succeeded
 8   FALLBACK_TAG                HMREAD fallbacks, reason TAG
 9   FALLBACK_SUBREGION          HMREAD fallbacks, reason SUBREGION
 10  FALLBACK_DIRTY              HMREAD fallbacks, reason DIRTY
@@ -757,7 +759,9 @@ open streams are four, or three without the cold stream, and a
 superblock's data units exclude its summary units. At the test geometry
 with the reset value of ``GC_RESERVE`` this happens when eight superblocks
 have been retired, or nine without the cold stream. WRITE and UNMAP then
-complete with READ_ONLY, and reads go on.
+complete with READ_ONLY, and reads go on. The rule is evaluated again after
+every change of its terms, so a write of ``GC_RESERVE`` can enter read-only
+mode and a later, lower value can leave it.
 
 Map cache
 ---------
@@ -805,7 +809,8 @@ Garbage collection and pacing
 -----------------------------
 
 GC starts when the free pool falls to ``GC_START`` and stops when it
-reaches ``GC_STOP``. It takes one victim at a time, chosen in this order:
+reaches ``GC_STOP`` with no victim in progress. If the pool is at or below
+``GC_START`` and at or above ``GC_STOP`` at once, GC is active. It takes one victim at a time, chosen in this order:
 
 1. a superblock marked for retirement,
 2. the least-erased CLOSED superblock (wear leveling), when the erase-count
@@ -915,15 +920,19 @@ generation exhausted         EXPORT completes with ROTATE_KEY until the next
 Reset
 -----
 
-Every ready of the block is low from the first clock edge at which reset is
-sampled until the sweep has ended. An operation whose descriptor beats were
+Every ready of the host, flash, metadata and export ports is low from the
+first clock edge at which reset is sampled until the sweep has ended. The
+APB port differs: ``o_pready`` is low only while reset is sampled, and the
+register file answers during the sweep, so that you can poll the sweep-done
+bit of ``STATUS``. An access held in its access phase across the end of
+reset completes within two cycles after reset is released. An operation whose descriptor beats were
 cut off by the reset is incomplete, and the flash side must discard it.
 
 Reset returns the block to the formatted state. Every LBA is UNMAPPED, every
 superblock is free, unerased and at erase count zero, no subregion is
 active, no key is loaded, the epoch and counters are zero and the registers
 hold their reset values. RAM contents are cleared by a sweep after reset,
-and every ready stays low until the sweep has ended. A command accepted in
+and every ready except the APB port's stays low until the sweep has ended. A command accepted in
 the first cycle after that behaves normally. Descriptors, completions and
 metadata beats follow the rule of section Flash idle and reset. No
 descriptor, response, export beat or metadata beat from before the reset
