@@ -43,16 +43,23 @@ class Timing:
 
     scale: float = 0.0
     erase_factor: float = 1.0
+    map_read_cycles: int = 0
 
     def cycles(self, base):
         return int(round(base * self.scale))
+
+    def read_cycles(self, base, map_read):
+        """Array time of a read. A nonzero map_read_cycles fixes the time of map page reads."""
+        if map_read and self.map_read_cycles:
+            return self.map_read_cycles
+        return self.cycles(base)
 
     def erase_cycles(self):
         return int(round(ERASE_CYCLES * self.scale * self.erase_factor))
 
     @property
     def zero_latency(self):
-        return self.scale == 0
+        return self.scale == 0 and not self.map_read_cycles
 
 
 @dataclass
@@ -82,6 +89,7 @@ class FlashOp:
     kind_name: str = None
     summary: tuple = None
     map_frames: dict = None
+    map_read: bool = False
 
     def name(self):
         return f"{FOP_NAMES[self.op]} id={self.id} die={self.die}"
@@ -120,6 +128,10 @@ class NandModel:
         self.fail_erase_rules = []
         self.fail_read_units = set()
         self.corrupt_read_units = set()
+        self.slot_read_fault_rules = []
+        self.failed_slot_reads = []
+        self.failed_read_allowed = None
+        self.allowed_failed_reads = []
         self.summaries = {}
         self.map_pages = {}
         self.frames = {}
@@ -313,6 +325,7 @@ class NandModel:
                 self.counts["summary_reads"] += 1
             elif meta and max(meta) < MSLOT_WBT_BASE:
                 self.counts["map_reads"] += 1
+                op.map_read = True
             elif meta:
                 self.violation(f"{op.name()} reads into metadata slots {sorted(meta)}")
             elif POOL_GC in kinds:
@@ -398,8 +411,23 @@ class NandModel:
             writes.append((BufferSlot(POOL_META, dest * UNITS_PER_PAGE + unit), content))
         self.counts["slot_reads"] += 1
         self.history.append(f"{op.name()} slot {source} -> {dest} at {self.cycle}")
+
+        # Injected faults: every fail bit set over a whole page, or a page short of a beat
+        fail = 0
+        fault = next((mode for mode in (rule(op) for rule in self.slot_read_fault_rules)
+                      if mode), None)
+        if fault == "fail":
+            fail = (1 << UNITS_PER_PAGE) - 1
+            writes = []
+        elif fault == "missing":
+            del beats[len(beats) // 2]
+            writes = []
+        elif fault is not None:
+            raise ValueError(f"unknown slot read fault {fault}")
+        if fault is not None:
+            self.failed_slot_reads.append((self.cycle, op.id, source, dest, fault))
         self.outbox.append(("min", dest, beats, op))
-        self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_READ, last=1,
+        self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_READ, last=1, fail=fail,
                                                 writes=writes), op, True))
 
     def slot_page_done(self, mslot):
@@ -443,7 +471,7 @@ class NandModel:
             op.done_at = op.taken_at + timing.cycles(PROGRAM_CYCLES)
         elif op.op == FOP_READ:
             base = READ_SINGLE_CYCLES if len(op.beats) == 1 else READ_MULTI_CYCLES
-            op.done_at = self.cycle + timing.cycles(base)
+            op.done_at = self.cycle + timing.read_cycles(base, op.map_read)
         else:
             op.done_at = self.cycle + timing.erase_cycles()
 
@@ -629,11 +657,17 @@ class NandModel:
                 key = (beat.die, beat.plane, beat.sb, beat.page, unit)
                 if not isinstance(records, list):
                     # A page whose program failed reads back failing, and the test reports
-                    # each such read at its end
+                    # each such read at its end unless it allows that read
                     if records == "failed" and op.epoch == self.epoch:
                         if unit == min(u for u in range(UNITS_PER_PAGE)
                                        if beat.unit_mask >> u & 1):
-                            self.failed_page_reads.append(f"cycle {self.cycle}: {beat}")
+                            allowed = self.failed_read_allowed
+                            if allowed is not None and allowed(beat):
+                                self.allowed_failed_reads.append((self.cycle, beat))
+                            else:
+                                self.failed_page_reads.append(f"cycle {self.cycle}: {beat}")
+                        if beat.slots[unit].pool != POOL_META:
+                            self.counts["read_fails"] += 1
                     elif not self.allow_erased_reads:
                         self.violation(f"{op.name()}: read of erased or unwritten page sb "
                                        f"{beat.sb} page {beat.page} die {beat.die} plane "
@@ -651,7 +685,7 @@ class NandModel:
                         content = self.slots.new_garbage()
                         # READ_FAILS counts host and GC units, and a failed map
                         # page read shows as map loss instead
-                        if beat.slots[unit].pool != POOL_META:
+                        if beat.slots[unit].pool != POOL_META and op.epoch == self.epoch:
                             self.counts["read_fails"] += 1
                     elif key in self.corrupt_read_units:
                         oobs[-1] = Oob(record.oob.kind, record.oob.lba ^ 1)
@@ -860,6 +894,22 @@ class NandModel:
 
     def fail_next_erase(self, die=None):
         return self.fail_erase_when(lambda op: die is None or op.die == die)
+
+    def fault_slot_read_when(self, predicate, mode, count=1):
+        """Answer the next count SLOT_READs for which predicate(op) holds with a fault.
+
+        mode "fail" sends the page and a completion with every fail bit set, and "missing"
+        sends the page without its middle beat and a completion without failure.
+        """
+        left = [count]
+
+        def rule(op):
+            if left[0] <= 0 or not predicate(op):
+                return None
+            left[0] -= 1
+            return mode
+        self.slot_read_fault_rules.append(rule)
+        return left
 
     def fail_read(self, die, plane, sb, page, unit):
         self.fail_read_units.add((die, plane, sb, page, unit))

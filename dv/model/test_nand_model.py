@@ -453,7 +453,23 @@ def test_read_of_a_failed_page_fails_its_units_and_is_recorded():
     beat = [item for item in harness.drain() if item[0] == "fcomp"][0][1]
     assert beat.fail == 0b0011
     assert len(harness.nand.failed_page_reads) == 1
-    assert harness.nand.counts["read_fails"] == 0
+    assert harness.nand.counts["read_fails"] == 2
+
+
+def test_allowed_read_of_a_failed_page_is_recorded_apart():
+    harness = Harness()
+    harness.erase(0, 2)
+    harness.drain()
+    harness.nand.fail_next_program()
+    harness.program(0, 2, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+    harness.nand.failed_read_allowed = lambda beat: beat.plane == 1
+    harness.read(0, 2, 0, 1, 0xF, [BufferSlot(1, 0)] * 4)
+    harness.read(0, 2, 0, 0, 0x1, [BufferSlot(1, 1)] * 4)
+    harness.drain()
+    assert [beat.plane for _, beat in harness.nand.allowed_failed_reads] == [1]
+    assert len(harness.nand.failed_page_reads) == 1
+    assert harness.nand.counts["read_fails"] == 5
 
 
 def slot_read(harness, dest, source):
@@ -484,6 +500,48 @@ def test_slot_read_answers_from_the_buffer_without_a_die():
     assert harness.nand.counts["slot_reads"] == 1
     assert harness.nand.counts["map_reads"] == 0
     assert all(busy == 0 for busy in harness.nand.die_time().values())
+
+
+@pytest.mark.parametrize("mode, beats, fail", [("fail", 256, 0xF), ("missing", 255, 0)])
+def test_slot_read_fault_injection(mode, beats, fail):
+    harness = Harness()
+    entries = [l2p_entry(L2P_MAPPED, 40 + index) for index in range(1024)]
+    harness.nand.metadata_frame(10, map_page(entries))
+    left = harness.nand.fault_slot_read_when(lambda op: True, mode)
+    slot_read(harness, 3, 10)
+    items = harness.drain()
+    assert items[0][0] == "min" and len(items[0][2]) == beats
+    assert completions(items)[0][3] == fail
+    assert harness.slots.meta[3][0] is None
+    assert left == [0] and len(harness.nand.failed_slot_reads) == 1
+
+    # The rule is spent, so the next slot read is clean
+    slot_read(harness, 4, 10)
+    items = harness.drain()
+    assert len(items[0][2]) == 256 and completions(items)[0][3] == 0
+
+
+def test_map_read_cycles_fix_map_page_reads_only():
+    harness = Harness(Timing(map_read_cycles=500))
+    harness.erase(0, 0)
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+    harness.read(0, 0, 0, 0, 1, [BufferSlot(POOL_HOST, 1)] * 4)
+    assert completions(harness.drain())[0][1] == FCK_READ
+    entries = [0] * 1024
+    harness.slots.meta_frame(8, map_page(entries))
+    harness.erase(1, 0)
+    harness.drain()
+    units = [(BufferSlot(POOL_META, 32), Oob(OOB_MAP, 0))]
+    units += [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 7
+    harness.program(1, 0, 0, units)
+    harness.drain()
+    harness.read(1, 0, 0, 0, 1, [BufferSlot(POOL_META, 0)] + [BufferSlot(0, 0)] * 3)
+    harness.nand.tick(499)
+    assert harness.nand.peek() is None
+    harness.nand.tick(500)
+    assert harness.drain()[0][0] == "min"
 
 
 def test_slot_read_of_an_empty_slot_fails():
