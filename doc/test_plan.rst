@@ -78,8 +78,10 @@ Every test checks the following as it runs:
   die that the failing erase round reached is erased again. A descriptor
   offered before a failure was reported may still go out, because a valid
   must hold until its transfer,
-* that no page whose program failed is read. Such a read returns failing
-  units, the test goes on, and the read fails the test at its end,
+* that no page whose program failed is read, except a failed die group
+  that a retire report cannot list. Such a read returns failing units, which
+  count as read failures, the test goes on, and the read fails the test at
+  its end,
 * a cycle budget for the whole test and a limit on cycles without a
   response.
 
@@ -225,15 +227,31 @@ Test                                               Covers                       
                                                    another LBA answers INTEGRITY and wins over        Failures
                                                    MEDIA_ERROR in one command, rewritten LBAs read
                                                    cleanly
-``test_evict.evict_dirty_miss_waits``              Seventeen dirty segments evict segment 0, whose    Map cache, Placement      R3, M4, eviction of a
-                                                   writeback waits in the map stream's open die                                 dirty segment while a miss
-                                                   group. The miss to it must fill by SLOT_READ, with                           to it waits
-                                                   no pad and no map page read
+``test_evict.evict_dirty_miss_waits``              Seventeen dirty segments evict segment 0. Its      Map cache, Placement      R3, M4, eviction of a
+                                                   writeback must be the only map page streamed, with                           dirty segment while a miss
+                                                   no program of map or pad units and GC idle, so it                            to it waits
+                                                   waits alone in the map stream's open die group.
+                                                   The miss to it must then fill by SLOT_READ from
+                                                   that writeback's slot, with no pad and no map page
+                                                   read
 ``test_evict.evict_all_segments``                  Four rounds over all 24 segments in random order   Map cache, Metadata
-                                                   for the 16 cache slots, each write followed by a   streams
-                                                   read of another segment, with a ready share of
-                                                   50%. At least one map page must be read back
-                                                   through the metadata in stream
+                                                   for the 16 cache slots, each write followed by an  streams
+                                                   8-unit read of another segment, both at any offset
+                                                   of the segment, with a ready share of 50%. At
+                                                   least one map page must be read back through the
+                                                   metadata in stream
+``test_evict.evict_slot_read_fail``                Segment 0's writeback waits as in                  Metadata streams, Map     M4
+                                                   ``evict_dirty_miss_waits``, with every program     cache, Failures
+                                                   held. The miss to segment 0 gets a SLOT_READ
+                                                   answered with the whole page and every fail bit
+                                                   set, and the miss to segment 1, which that miss
+                                                   evicted, a SLOT_READ whose page lacks its middle
+                                                   beat and whose completion has no failure. Each
+                                                   must be the only flash access of its miss, every
+                                                   entry of the segment, written or not, must then
+                                                   read MEDIA_ERROR, and ``STATUS`` must show map
+                                                   loss. Rewritten LBAs read cleanly and their
+                                                   neighbours still answer MEDIA_ERROR
 ``test_flush.flush_descriptors_held``              FLUSH of 200 acknowledged units while descriptor   Writes and flush          R6
                                                    backpressure holds placement, which must stay
                                                    unanswered for 3,000 cycles, then a reset under
@@ -296,12 +314,22 @@ Test                                                     Covers                 
                                                          erased. Host reads must reach a victim between its
                                                          first GC read and its erase, and every read
                                                          returns the latest data
-``test_gc_reset.gc_reset``                               Reset within three cycles of a relocation          Reset, Flash idle and     Reset under traffic
-                                                         program's descriptor once 200 units have been      reset
-                                                         relocated, ``i_flash_idle`` held low for 400
-                                                         cycles, a WRITE in the first cycle after the
-                                                         sweep, written LBAs reading zeros, then GC started
-                                                         early again for 6,000 units, in which it must run
+``test_gc_reset.gc_reset``                               GC traffic until 200 units have been relocated.    Reset, Flash idle and     R14, reset under traffic
+                                                         The flash side then freezes at a descriptor taken  reset
+                                                         while a relocation program and a map page, slot or
+                                                         summary read are outstanding, and reset follows
+                                                         within three cycles. The flash side goes on 200
+                                                         cycles into the sweep, with ``i_flash_idle`` held
+                                                         low for 400 cycles after the reset. A WRITE
+                                                         offered through the reset must be taken in the
+                                                         first cycle after the sweep, and the first
+                                                         completion or metadata beat from before the reset
+                                                         in that same cycle. At least one completion and
+                                                         one metadata beat from before the reset must be
+                                                         taken and dropped before the flash is live, and
+                                                         ``STALE_DROPS`` must count them. Written LBAs read
+                                                         zeros, then GC is started early again for 6,000
+                                                         units, in which it must run
 ``test_gc_wear.gc_wear``                                 ``WL_LIMIT`` 0, ``WL_INTERVAL`` 1, ``GC_START`` 50 Garbage collection and
                                                          and ``GC_STOP`` 52. LBAs 0 to 2,043 are written    pacing
                                                          once as cold data, and 2,048 LBAs from LBA 8,192
@@ -323,14 +351,28 @@ Test                                                     Covers                 
                                                                                                             collection                during GC, R9
 ``test_gc_failures.gc_summary_program_fail``             The program of the die group that carries a        Failures                  R11
                                                          summary fails
-``test_gc_failures.gc_host_program_fail_with_misses``    A host program of a page above 2 fails, with a     Failures                  R2
-                                                         ready share of 40%
+``test_gc_failures.gc_host_program_fail_with_misses``    Map page reads take 1,000 cycles from the arming   Failures                  R2
+                                                         on. A host program fails while a map read of a
+                                                         segment is still running that was issued before
+                                                         the DONE of an earlier die group of the same
+                                                         superblock with a unit of that segment, so the
+                                                         commit CAS of that unit waits behind the miss.
+                                                         Ready share of 40%
 ``test_gc_failures.gc_program_fail_later_group_running`` With the flash times scaled by 1/2,000 from the    Failures                  S2
                                                          arming until 500 units after the failure, a host
                                                          program fails while a later die group of host data
                                                          in the same superblock runs on the other die. That
                                                          die group must finish cleanly and report all its
                                                          host slots done
+``test_gc_failures.gc_retire_many_fails``                Every program is held until 160 acknowledged host  Failures, Garbage         S2
+                                                         units are in no program, or for 6,000 cycles. Then collection between units
+                                                         every program of the superblock of the first host
+                                                         program to finish fails, which must be more than
+                                                         four die groups. No die group among the first four
+                                                         failures reported may be read, every other failed
+                                                         die group before the first die group never issued
+                                                         must be read by the walk, and the superblock is
+                                                         retired and never erased
 ``test_gc_retire.gc_retire_at_reserve``                  Thresholds at their reset values and 640 LBAs in   Failures, Garbage         M3
                                                          every segment written in order and then            collection and pacing
                                                          overwritten until the pool is at ``GC_START``,
@@ -372,12 +414,12 @@ Test                                                     Covers                 
                                                                                                             collection and pacing
 ======================================================== ================================================== ========================= ==========================
 
-The four cases of ``test_gc_failures`` start GC early over 48 LBAs in every
-segment, with a ready share of 60% unless the table gives another. After
-5,000 units of random commands the NAND model fails the next program that
-matches the case, which must be offered within 6,000 more units. ``POOL``
-must then show every failed superblock retired, and GC must have read units
-of it, before the final checks.
+The five cases of ``test_gc_failures`` start GC early over 48 LBAs in every
+segment, with a ready share of 60% unless the table gives another, and run
+5,000 units of random commands first. In the first four the NAND model then
+fails the next program that matches the case, which must be offered within
+6,000 more units. ``POOL`` must then show every failed superblock retired,
+and GC must have read units of it, before the final checks.
 
 Write target
 ------------
@@ -509,23 +551,6 @@ pipeline, with SLOT_READ fills and the release of writeback slots. ``make
 model`` runs them outside CI, each for at most 300 seconds, and
 ``dv/murphi/README.rst`` describes them. The counterexamples they found are
 cases of ``test_map_murphi``.
-
-Planned tests
--------------
-
-These tests cover review findings that no test covers yet. They do not exist
-yet.
-
-=================================================== ========================================================== ========
-Test                                                Covers                                                     Finding
-=================================================== ========================================================== ========
-``test_evict.evict_slot_read_fail`` (planned)       A SLOT_READ completes with a fail bit, and another with a  M4
-                                                    beat missing. The segment's entries read MEDIA_ERROR, map
-                                                    loss is set, and rewritten LBAs read cleanly
-``test_gc_failures.gc_retire_many_fails`` (planned) Five die groups of one superblock fail. The retire report  S2
-                                                    lists four, the walk reads the fifth, and the superblock
-                                                    is never erased
-=================================================== ========================================================== ========
 
 Not built
 ---------
