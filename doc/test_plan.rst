@@ -320,16 +320,16 @@ Test                                                     Covers                 
                                                          summary read are outstanding, and reset follows
                                                          within three cycles. The flash side goes on 200
                                                          cycles into the sweep, with ``i_flash_idle`` held
-                                                         low for 400 cycles after the reset. A WRITE
-                                                         offered through the reset must be taken in the
-                                                         first cycle after the sweep, and the first
-                                                         completion or metadata beat from before the reset
-                                                         in that same cycle. At least one completion and
-                                                         one metadata beat from before the reset must be
-                                                         taken and dropped before the flash is live, and
-                                                         ``STALE_DROPS`` must count them. Written LBAs read
-                                                         zeros, then GC is started early again for 6,000
-                                                         units, in which it must run
+                                                         low for 2,000 cycles after the reset, past the end
+                                                         of the sweep. A WRITE offered through the reset
+                                                         must be taken in the first cycle after the sweep,
+                                                         and the first completion or metadata beat from
+                                                         before the reset in that same cycle. At least one
+                                                         completion and one metadata beat from before the
+                                                         reset must be taken and dropped before the flash
+                                                         is live, and ``STALE_DROPS`` must count them.
+                                                         Written LBAs read zeros, then GC is started early
+                                                         again for 6,000 units, in which it must run
 ``test_gc_wear.gc_wear``                                 ``WL_LIMIT`` 0, ``WL_INTERVAL`` 1, ``GC_START`` 50 Garbage collection and
                                                          and ``GC_STOP`` 52. LBAs 0 to 2,043 are written    pacing
                                                          once as cold data, and 2,048 LBAs from LBA 8,192

@@ -139,7 +139,7 @@ class CflEnv:
         self.fcomp_ready_seen = False
         self.stale_drops = 0
         self.stale_beats = {"completion": 0, "metadata": 0}
-        self.first_stale_cycle = None
+        self.first_stale = {}
         self.unknown_completions = 0
         self.last_progress = 0
         self.last_report = 0
@@ -281,7 +281,7 @@ class CflEnv:
         self.intake_seen = False
         self.stale_drops = 0
         self.stale_beats = {"completion": 0, "metadata": 0}
-        self.first_stale_cycle = None
+        self.first_stale = {}
         self.unknown_completions = 0
         self.writeback_frames = 0
         self.summary_frames = 0
@@ -550,7 +550,7 @@ class CflEnv:
                 self._sample_bit("i_min_tvalid"):
             self.stale_drops += 1
             self.stale_beats["metadata"] += 1
-            self.first_stale_cycle = self.first_stale_cycle or self.cycle
+            self.first_stale.setdefault("metadata", self.cycle)
 
         # Command intake
         if cmd_ready and not self.intake_seen and self.reset_plan is not None:
@@ -592,7 +592,7 @@ class CflEnv:
             if not self.flash_live:
                 self.stale_drops += 1
                 self.stale_beats["completion"] += 1
-                self.first_stale_cycle = self.first_stale_cycle or self.cycle
+                self.first_stale.setdefault("completion", self.cycle)
             self.nand.delivered(self.cycle)
             self.fcomp_driving = None
             self._drive("i_fcomp_valid", 0)

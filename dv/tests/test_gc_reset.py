@@ -1,7 +1,7 @@
 """Reset while GC copies units."""
 
 import cocotb
-from cocotb.triggers import Event
+from cocotb.triggers import Event, First
 
 from model.encodings import FCK_DONE, FOP_READ, FOP_SLOT_READ, HOP_WRITE, POOL_META
 from tb.env import Backpressure
@@ -14,8 +14,9 @@ USED_AT_START = 8
 PER_SEGMENT = 48
 RELOCATED_AT_RESET = 200
 WRITES_AFTER_RESET = 6_000
-IDLE_HOLD = 400
+IDLE_HOLD = 2_000
 RELEASE_AFTER = 200
+TRAFFIC_LIMIT = 40_000
 
 
 def metadata_read(op):
@@ -73,9 +74,12 @@ async def gc_reset(dut):
                 held["metadata"] = metadata
                 frozen.set()
         env.nand.on_descriptor.append(on_descriptor)
-        traffic = cocotb.start_soon(gc_traffic(env, lbas, 40_000))
-        await frozen.wait()
+        traffic = cocotb.start_soon(gc_traffic(env, lbas, TRAFFIC_LIMIT))
+        await First(frozen.wait(), traffic.complete)
         env.nand.on_descriptor.remove(on_descriptor)
+        if not frozen.is_set():
+            env.fail(f"no descriptor was taken with a relocation program and a metadata read "
+                     f"outstanding in {TRAFFIC_LIMIT} units written")
         await wait_cycles(env.rng.randint(0, 3))
 
         # The frozen flash side cannot finish them, so both must still be outstanding
@@ -112,18 +116,21 @@ async def gc_reset(dut):
         left = [op.name() for op in relocations + metadata if op.id in env.nand.in_flight and
                 env.nand.in_flight[op.id] is op]
         env.log.info("cycle %d: flash live after %d stale completion beats and %d stale "
-                     "metadata beats, the first taken at cycle %s, intake open at cycle %d",
-                     env.cycle, env.stale_beats["completion"], env.stale_beats["metadata"],
-                     env.first_stale_cycle, env.intake_cycle)
+                     "metadata beats, the first of each taken at cycles %s, intake open at "
+                     "cycle %d", env.cycle, env.stale_beats["completion"],
+                     env.stale_beats["metadata"], env.first_stale, env.intake_cycle)
         if left:
             env.fail(f"{left} from before the reset still outstanding once the flash is live")
         if not env.stale_beats["completion"] or not env.stale_beats["metadata"]:
             env.fail(f"{env.stale_beats['completion']} completion beats and "
                      f"{env.stale_beats['metadata']} metadata beats dropped as stale, expected "
                      f"the held relocation program's DONE and a page")
-        if env.first_stale_cycle != env.intake_cycle:
-            env.fail(f"the first stale beat was taken at cycle {env.first_stale_cycle}, not in "
-                     f"the first cycle after the sweep ({env.intake_cycle})")
+        # Check the first beat's cycle last, so that a port opened early does not hide
+        # what follows
+        first_stale = min(env.first_stale.values())
+        early = {kind: cycle for kind, cycle in env.first_stale.items()
+                 if cycle < env.intake_cycle}
+        intake = env.intake_cycle
 
         # The map is formatted, registers are back at reset values, and GC starts over
         await env.verify_all(touched)
@@ -133,6 +140,13 @@ async def gc_reset(dut):
             env.fail("GC never ran after the reset")
         await env.finish()
         await env.check_superblock_counts()
+        if early:
+            env.fail(f"beats from before the reset were taken during the sweep: the first "
+                     f"of each kind at cycles {early}, and the intake opened at cycle "
+                     f"{intake}")
+        if first_stale != intake:
+            env.fail(f"the first beat from before the reset was taken at cycle {first_stale}, "
+                     f"not in the first cycle after the sweep ({intake})")
     except Exception:
         await env.diagnose()
         raise
