@@ -247,11 +247,11 @@ Test                                               Covers                       
                                                    set, and the miss to segment 1, which that miss
                                                    evicted, a SLOT_READ whose page lacks its middle
                                                    beat and whose completion has no failure. Each
-                                                   must be the only flash access of its miss, every
-                                                   entry of the segment, written or not, must then
-                                                   read MEDIA_ERROR, and ``STATUS`` must show map
-                                                   loss. Rewritten LBAs read cleanly and their
-                                                   neighbours still answer MEDIA_ERROR
+                                                   miss must issue exactly one SLOT_READ and no map
+                                                   page read, every entry of the segment, written or
+                                                   not, must then read MEDIA_ERROR, and ``STATUS``
+                                                   must show map loss. Rewritten LBAs read cleanly
+                                                   and their neighbours still answer MEDIA_ERROR
 ``test_flush.flush_descriptors_held``              FLUSH of 200 acknowledged units while descriptor   Writes and flush          R6
                                                    backpressure holds placement, which must stay
                                                    unanswered for 3,000 cycles, then a reset under
