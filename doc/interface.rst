@@ -434,8 +434,10 @@ Flash idle and reset
 ``i_flash_idle`` is asserted while the flash side holds no descriptor from
 the block and will send no completion or metadata beat. After reset and the
 RAM sweep the block issues no descriptor until it has seen ``i_flash_idle``
-high, and until then it takes and drops every completion and metadata beat
-and counts them as stale. Host commands are accepted meanwhile.
+high. From the cycle after reset is released until then it takes and drops
+every completion and metadata beat and counts them as stale, so
+``o_fcomp_ready`` and ``o_min_tready`` can be high during the sweep, unlike
+the other readies. Host commands are accepted once the sweep has ended.
 
 The flash model
 ~~~~~~~~~~~~~~~
@@ -921,7 +923,8 @@ Reset
 -----
 
 Every ready of the host, flash, metadata and export ports is low from the
-first clock edge at which reset is sampled until the sweep has ended. The
+first clock edge at which reset is sampled until the sweep has ended, except
+the two that drop stale beats (section Flash idle and reset). The
 APB port differs: ``o_pready`` is low only while reset is sampled, and the
 register file answers during the sweep, so that you can poll the sweep-done
 bit of ``STATUS``. An access held in its access phase across the end of

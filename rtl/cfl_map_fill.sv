@@ -263,10 +263,10 @@ module cfl_map_fill
   ))
   else $error("cfl_map_fill: summary beat changed before it was taken");
 
-  // The last beat of a page carries tlast
+  // A full page ends with tlast. A page short of beats is legal and fails its fill.
   a_tlast_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take |-> i_min_tlast == (beat_count == COUNT_W'(BEATS - 1)))
+    beat_take && (beat_count == COUNT_W'(BEATS - 1)) |-> i_min_tlast)
   else
     $error("cfl_map_fill: tlast %0d on beat %0d of MSHR %0d", i_min_tlast, beat_count, beat_mshr);
 

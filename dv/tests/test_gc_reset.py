@@ -111,8 +111,7 @@ async def gc_reset(dut):
         if not env.flash_live:
             env.fail("flash never seen idle after the reset")
 
-        # Every completion and metadata beat from before the reset was taken and dropped,
-        # the first in the cycle the intake opened
+        # Every completion and metadata beat from before the reset was taken and dropped
         left = [op.name() for op in relocations + metadata if op.id in env.nand.in_flight and
                 env.nand.in_flight[op.id] is op]
         env.log.info("cycle %d: flash live after %d stale completion beats and %d stale "
@@ -128,9 +127,7 @@ async def gc_reset(dut):
         # Check the first beat's cycle last, so that a port opened early does not hide
         # what follows
         first_stale = min(env.first_stale.values())
-        early = {kind: cycle for kind, cycle in env.first_stale.items()
-                 if cycle < env.intake_cycle}
-        intake = env.intake_cycle
+        release = env.reset_release_cycle
 
         # The map is formatted, registers are back at reset values, and GC starts over
         await env.verify_all(touched)
@@ -140,13 +137,9 @@ async def gc_reset(dut):
             env.fail("GC never ran after the reset")
         await env.finish()
         await env.check_superblock_counts()
-        if early:
-            env.fail(f"beats from before the reset were taken during the sweep: the first "
-                     f"of each kind at cycles {early}, and the intake opened at cycle "
-                     f"{intake}")
-        if first_stale != intake:
+        if first_stale <= release:
             env.fail(f"the first beat from before the reset was taken at cycle {first_stale}, "
-                     f"not in the first cycle after the sweep ({intake})")
+                     f"before the reset was released at cycle {release}")
     except Exception:
         await env.diagnose()
         raise
