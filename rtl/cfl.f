@@ -5,6 +5,10 @@ rtl/cfl_ram_1r1w.sv
 rtl/cfl_cmd_arb.sv
 rtl/cfl_cmd_encode.sv
 rtl/cfl_cmd_issue.sv
+rtl/cfl_cmd_hazard.sv
+rtl/cfl_cmd_read.sv
+rtl/cfl_cmd_retire.sv
+rtl/cfl_cmd_verify.sv
 rtl/cfl_cmd_cam.sv
 rtl/cfl_cmd.sv
 rtl/cfl_map_banks.sv

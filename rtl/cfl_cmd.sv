@@ -2,7 +2,8 @@
 module cfl_cmd
   import cfl_pkg::*;
 #(
-    parameter int USER_LBAS = 2 ** 27
+    parameter int USER_LBAS   = 2 ** 27,
+    parameter bit HOST_MAP_EN = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,6 +47,22 @@ module cfl_cmd
     input  logic      i_hrd_done_valid,
     input  hrd_done_t i_hrd_done,
 
+    // Host-held map
+    output logic                       o_hvr_valid,
+    input  logic                       i_hvr_ready,
+    output hvr_req_t                   o_hvr,
+    input  logic                       i_hvr_rsp_valid,
+    input  hvr_rsp_t                   i_hvr_rsp,
+    output logic                       o_hmc_valid,
+    input  logic                       i_hmc_ready,
+    output hmc_req_t                   o_hmc,
+    input  logic                       i_hmr_valid,
+    output logic                       o_hmr_ready,
+    input  hmc_rsp_t                   i_hmr,
+    input  logic                       i_hint_valid,
+    output logic                       o_hint_ready,
+    input  logic     [SUBREGION_W-1:0] i_hint_subregion,
+
     // Events
     output logic o_evt_busy_tag,
     output logic o_evt_invalid,
@@ -53,19 +70,25 @@ module cfl_cmd
     output logic o_evt_read_fail,
     output logic o_evt_write_unit,
     output logic o_evt_read_unit,
+    output logic o_evt_fallback_tag,
+    output logic o_evt_fallback_type,
+    output logic o_evt_fallback_subregion,
+    output logic o_evt_fallback_dirty,
+    output logic o_evt_fallback_oob,
     output logic o_evt_fallback_disabled
 );
 
   localparam logic [LBA_W:0] LBA_LIMIT = (LBA_W + 1)'(USER_LBAS);
   localparam int SPLIT_INDEX_W = $clog2(TAGS);
 
-  localparam int TAG_STATES = 5;
+  localparam int TAG_STATES = 6;
   localparam int TAG_STATE_W = $clog2(TAG_STATES);
 
   typedef enum logic [TAG_STATE_W-1:0] {
     TAG_FREE,
     TAG_UNITS,
     TAG_FLUSH,
+    TAG_HOST_MAP,
     TAG_RESPONSE,
     TAG_SENT
   } tag_state_e;
@@ -82,11 +105,11 @@ module cfl_cmd
   logic                         take;
   logic                         cmd_valid_r;
   split_cmd_t                   cmd_r;
+  hmentry_t                     cmd_entry_r;
   logic                         cmd_busy_at_take_r;
   logic                         cmd_read_only_r;
   logic       [        WBI_W:0] cmd_head_r;
   logic       [        WBI_W:0] cmd_tail_r;
-  logic                         unused_entry;
 
   // Decode
   logic       [        LBA_W:0] range_end;
@@ -101,11 +124,11 @@ module cfl_cmd
   logic                         act_invalid;
   logic                         act_read_only;
   logic                         act_host_map;
+  logic                         act_host_map_send;
   logic                         act_flush;
   logic                         act_units;
   logic                         act_immediate;
   hstat_e                       immediate_status;
-  hstat_e                       host_map_status;
   logic                         evt_busy_tag_r;
   logic                         evt_invalid_r;
 
@@ -149,6 +172,14 @@ module cfl_cmd
   logic                         done_integrity;
   logic                         done_media;
 
+  // Host-map commands
+  hmc_req_t                     hmc_fifo_r         [TAGS];
+  logic       [SPLIT_INDEX_W:0] hmc_write_r;
+  logic       [SPLIT_INDEX_W:0] hmc_read_r;
+  hmc_req_t                     hmc_push;
+  logic                         hmc_fire;
+  logic                         hmr_fire;
+
   // Responses
   logic                         response_any;
   logic       [       TAGS-1:0] response_grant;
@@ -158,6 +189,7 @@ module cfl_cmd
   logic                         rsp_valid_nxt;
   hrsp_t                        rsp_r;
   logic                         rsp_fire;
+  logic                         hint_attach;
 
   // Pads
   logic                         unit_pad_valid;
@@ -179,9 +211,6 @@ module cfl_cmd
   // cycle of a reset.
   assign o_cmd_ready = i_rst_n && i_block_ready;
   assign take = i_cmd_valid && o_cmd_ready;
-
-  // HMREAD entries wait for the host-held map unit
-  assign unused_entry = ^i_cmd.entry;
 
   always_comb begin
     for (int tag = 0; tag < TAGS; tag++) begin
@@ -208,6 +237,7 @@ module cfl_cmd
       cmd_read_only_r <= i_read_only;
       cmd_head_r <= i_wb_head;
       cmd_tail_r <= i_wb_tail;
+      cmd_entry_r <= i_cmd.entry;
     end
   end
 
@@ -227,10 +257,6 @@ module cfl_cmd
     endcase
   end
 
-  // Route host-held map commands
-  // EXPORT and DEACTIVATE are answered here until the host-held map unit takes them.
-  assign host_map_status = ST_UNSUPPORTED;
-
   // Choose the action
   // A tag whose response leaves in the acceptance cycle still counts as busy.
   assign cmd_busy = cmd_busy_at_take_r || tag_busy[cmd_r.tag];
@@ -242,10 +268,11 @@ module cfl_cmd
   assign act_host_map = accept && legal && (cmd_r.op inside {HOP_EXPORT, HOP_DEACTIVATE});
   assign act_flush = accept && legal && (cmd_r.op == HOP_FLUSH);
   assign act_units = accept && legal && cmd_unit_op && !(cmd_writer && cmd_read_only_r);
-  assign act_immediate = act_invalid || act_read_only || act_host_map;
+  assign act_host_map_send = HOST_MAP_EN && act_host_map;
+  assign act_immediate = act_invalid || act_read_only || (act_host_map && !HOST_MAP_EN);
 
   always_comb begin
-    immediate_status = host_map_status;
+    immediate_status = ST_UNSUPPORTED;
     if (act_invalid) begin
       immediate_status = ST_INVALID;
     end else if (act_read_only) begin
@@ -290,10 +317,43 @@ module cfl_cmd
     end
   end
 
+  // Queue EXPORT and DEACTIVATE for the host-held map in acceptance order
+  // The queue holds one command a tag, so it never overflows.
+  assign hmc_push.op = (cmd_r.op == HOP_EXPORT) ? HMC_EXPORT : HMC_DEACTIVATE;
+  assign hmc_push.tag = cmd_r.tag;
+  assign hmc_push.subregion = SUBREGION_W'(cmd_r.lba >> SUBREGION_OFS_W);
+  assign hmc_fire = o_hmc_valid && i_hmc_ready;
+  assign o_hmc_valid = hmc_write_r != hmc_read_r;
+  assign o_hmc = hmc_fifo_r[hmc_read_r[SPLIT_INDEX_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hmc_write_r <= '0;
+      hmc_read_r  <= '0;
+    end else begin
+      if (act_host_map_send) begin
+        hmc_write_r <= hmc_write_r + 1'b1;
+      end
+      if (hmc_fire) begin
+        hmc_read_r <= hmc_read_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_host_map_send) begin
+      hmc_fifo_r[hmc_write_r[SPLIT_INDEX_W-1:0]] <= hmc_push;
+    end
+  end
+
+  // Take host-map responses as they come
+  assign o_hmr_ready = i_rst_n;
+  assign hmr_fire = i_hmr_valid && o_hmr_ready;
+
   // Split into units
   assign unit_insert = unit_valid_r && unit_ready;
-  assign unit_last   = unit_left_r == LEN_W'(1);
-  assign split_pop   = !split_empty && (!unit_valid_r || (unit_insert && unit_last));
+  assign unit_last = unit_left_r == LEN_W'(1);
+  assign split_pop = !split_empty && (!unit_valid_r || (unit_insert && unit_last));
 
   always_comb begin
     unit_valid_nxt = unit_valid_r;
@@ -327,46 +387,61 @@ module cfl_cmd
   end
 
   // Unit table
-  cfl_cmd_cam u_cam (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_ins_valid            (unit_valid_r),
-      .o_ins_ready            (unit_ready),
-      .i_ins_op               (unit_op_r),
-      .i_ins_tag              (unit_tag_r),
-      .i_ins_lba              (unit_lba_r),
-      .i_ins_slot             (unit_slot_r),
-      .o_ureq_valid           (o_ureq_valid),
-      .i_ureq_ready           (i_ureq_ready),
-      .o_ureq                 (o_ureq),
-      .i_ursp_valid           (i_ursp_valid),
-      .i_ursp                 (i_ursp),
-      .i_wake_valid           (i_wake_valid),
-      .i_wake_wbi             (i_wake_wbi),
-      .o_eleave_valid         (o_eleave_valid),
-      .o_eleave_epoch         (o_eleave_epoch),
-      .o_wba_valid            (o_wba_valid),
-      .i_wba_ready            (i_wba_ready),
-      .o_wba_lba              (o_wba_lba),
-      .o_wba_slot             (o_wba_slot),
-      .i_wb_index             (i_wb_head[WBI_W-1:0]),
-      .o_pad_valid            (unit_pad_valid),
-      .i_pad_ready            (unit_pad_ready),
-      .o_pad_wbi              (unit_pad_wbi),
-      .o_hrd_valid            (o_hrd_valid),
-      .i_hrd_ready            (i_hrd_ready),
-      .o_hrd                  (o_hrd),
-      .i_hrd_done_valid       (i_hrd_done_valid),
-      .i_hrd_done             (i_hrd_done),
-      .o_done_valid           (done_valid),
-      .o_done_tag             (done_tag),
-      .o_done_integrity       (done_integrity),
-      .o_done_media           (done_media),
-      .o_evt_integrity        (o_evt_integrity),
-      .o_evt_read_fail        (o_evt_read_fail),
-      .o_evt_write_unit       (o_evt_write_unit),
-      .o_evt_read_unit        (o_evt_read_unit),
-      .o_evt_fallback_disabled(o_evt_fallback_disabled)
+  cfl_cmd_cam #(
+      .HOST_MAP_EN(HOST_MAP_EN)
+  ) u_cam (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_ins_valid             (unit_valid_r),
+      .o_ins_ready             (unit_ready),
+      .i_ins_op                (unit_op_r),
+      .i_ins_tag               (unit_tag_r),
+      .i_ins_lba               (unit_lba_r),
+      .i_ins_slot              (unit_slot_r),
+      .o_ureq_valid            (o_ureq_valid),
+      .i_ureq_ready            (i_ureq_ready),
+      .o_ureq                  (o_ureq),
+      .i_ursp_valid            (i_ursp_valid),
+      .i_ursp                  (i_ursp),
+      .i_wake_valid            (i_wake_valid),
+      .i_wake_wbi              (i_wake_wbi),
+      .o_eleave_valid          (o_eleave_valid),
+      .o_eleave_epoch          (o_eleave_epoch),
+      .o_wba_valid             (o_wba_valid),
+      .i_wba_ready             (i_wba_ready),
+      .o_wba_lba               (o_wba_lba),
+      .o_wba_slot              (o_wba_slot),
+      .i_wb_index              (i_wb_head[WBI_W-1:0]),
+      .o_pad_valid             (unit_pad_valid),
+      .i_pad_ready             (unit_pad_ready),
+      .o_pad_wbi               (unit_pad_wbi),
+      .o_hrd_valid             (o_hrd_valid),
+      .i_hrd_ready             (i_hrd_ready),
+      .o_hrd                   (o_hrd),
+      .i_hrd_done_valid        (i_hrd_done_valid),
+      .i_hrd_done              (i_hrd_done),
+      .i_entry_write           (act_units && (cmd_r.op == HOP_HMREAD)),
+      .i_entry_tag             (cmd_r.tag),
+      .i_entry                 (cmd_entry_r),
+      .o_hvr_valid             (o_hvr_valid),
+      .i_hvr_ready             (i_hvr_ready),
+      .o_hvr                   (o_hvr),
+      .i_hvr_rsp_valid         (i_hvr_rsp_valid),
+      .i_hvr_rsp               (i_hvr_rsp),
+      .o_done_valid            (done_valid),
+      .o_done_tag              (done_tag),
+      .o_done_integrity        (done_integrity),
+      .o_done_media            (done_media),
+      .o_evt_integrity         (o_evt_integrity),
+      .o_evt_read_fail         (o_evt_read_fail),
+      .o_evt_write_unit        (o_evt_write_unit),
+      .o_evt_read_unit         (o_evt_read_unit),
+      .o_evt_fallback_tag      (o_evt_fallback_tag),
+      .o_evt_fallback_type     (o_evt_fallback_type),
+      .o_evt_fallback_subregion(o_evt_fallback_subregion),
+      .o_evt_fallback_dirty    (o_evt_fallback_dirty),
+      .o_evt_fallback_oob      (o_evt_fallback_oob),
+      .o_evt_fallback_disabled (o_evt_fallback_disabled)
   );
 
   // Check flushes against the write-buffer tail
@@ -393,6 +468,9 @@ module cfl_cmd
             if (act_immediate) begin
               tag_state_nxt[tag] = TAG_RESPONSE;
               status_nxt[tag] = immediate_status;
+            end else if (act_host_map_send) begin
+              tag_state_nxt[tag] = TAG_HOST_MAP;
+              status_nxt[tag] = ST_OK;
             end else if (act_flush) begin
               tag_state_nxt[tag] = TAG_FLUSH;
               status_nxt[tag] = ST_OK;
@@ -421,6 +499,12 @@ module cfl_cmd
           if (flush_reached[tag]) begin
             tag_state_nxt[tag] = TAG_RESPONSE;
             flush_pad_nxt[tag] = 1'b0;
+          end
+        end
+        TAG_HOST_MAP: begin
+          if (hmr_fire && (i_hmr.tag == TAG_W'(tag))) begin
+            tag_state_nxt[tag] = TAG_RESPONSE;
+            status_nxt[tag] = i_hmr.status;
           end
         end
         TAG_RESPONSE: begin
@@ -493,17 +577,26 @@ module cfl_cmd
     end
   end
 
+  // Attach a pending reload hint to the response being loaded
+  // A hint taken by the response leaving in this cycle is still offered, so it is left off.
+  assign hint_attach = i_hint_valid && !o_hint_ready;
+
   always_ff @(posedge i_clk) begin
     if (response_load) begin
       rsp_r.tag <= response_index;
       rsp_r.status <= status_r[response_index];
-      rsp_r.hint_valid <= 1'b0;
-      rsp_r.hint_subregion <= '0;
+      rsp_r.hint_valid <= hint_attach;
+      rsp_r.hint_subregion <= hint_attach ? i_hint_subregion : '0;
     end
   end
 
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp = rsp_r;
+
+  // Take the hint when its response is accepted
+  // A hint that changed while its response waited stays pending and goes out again.
+  assign o_hint_ready = rsp_fire && rsp_r.hint_valid && i_hint_valid
+      && (i_hint_subregion == rsp_r.hint_subregion);
 
   // Merge unit and flush pads
   cfl_cmd_arb #(
@@ -619,6 +712,33 @@ module cfl_cmd
       flush_waiting[tag] = tag_state_r[tag] == TAG_FLUSH;
     end
   end
+
+  property p_hmr_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_hmr_valid |-> tag_state_r[i_hmr.tag] == TAG_HOST_MAP;
+  endproperty
+  a_hmr_expected :
+  assert property (p_hmr_expected);
+
+  property p_hmc_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_hmc_valid && !i_hmc_ready |=> o_hmc_valid && $stable(
+        o_hmc
+    );
+  endproperty
+  a_hmc_stable :
+  assert property (p_hmc_stable);
+
+  property p_hmc_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        act_host_map_send |-> (hmc_write_r - hmc_read_r) < (SPLIT_INDEX_W + 1)'(TAGS);
+  endproperty
+  a_hmc_no_overflow :
+  assert property (p_hmc_no_overflow);
+
+  property p_hmc_tag_waits;
+    @(posedge i_clk) disable iff (!i_rst_n) o_hmc_valid |-> tag_state_r[o_hmc.tag] == TAG_HOST_MAP;
+  endproperty
+  a_hmc_tag_waits :
+  assert property (p_hmc_tag_waits);
 
   property p_flush_pad_owner;
     @(posedge i_clk) disable iff (!i_rst_n) (flush_pad_r & ~flush_waiting) == '0;

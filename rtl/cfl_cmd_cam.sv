@@ -1,7 +1,9 @@
 // Command unit table and hazard CAM
 module cfl_cmd_cam
   import cfl_pkg::*;
-(
+#(
+    parameter bit HOST_MAP_EN = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -43,6 +45,16 @@ module cfl_cmd_cam
     input  logic      i_hrd_done_valid,
     input  hrd_done_t i_hrd_done,
 
+    // Host-held map verify
+    input  logic                 i_entry_write,
+    input  logic     [TAG_W-1:0] i_entry_tag,
+    input  hmentry_t             i_entry,
+    output logic                 o_hvr_valid,
+    input  logic                 i_hvr_ready,
+    output hvr_req_t             o_hvr,
+    input  logic                 i_hvr_rsp_valid,
+    input  hvr_rsp_t             i_hvr_rsp,
+
     // Completed units
     output logic             o_done_valid,
     output logic [TAG_W-1:0] o_done_tag,
@@ -54,12 +66,17 @@ module cfl_cmd_cam
     output logic o_evt_read_fail,
     output logic o_evt_write_unit,
     output logic o_evt_read_unit,
+    output logic o_evt_fallback_tag,
+    output logic o_evt_fallback_type,
+    output logic o_evt_fallback_subregion,
+    output logic o_evt_fallback_dirty,
+    output logic o_evt_fallback_oob,
     output logic o_evt_fallback_disabled
 );
 
   localparam int ENTRIES = CAM_ENTRIES;
 
-  localparam int UNIT_STATES = 13;
+  localparam int UNIT_STATES = 18;
   localparam int UNIT_STATE_W = $clog2(UNIT_STATES);
   localparam int UNIT_RESULTS = 4;
   localparam int UNIT_RESULT_W = $clog2(UNIT_RESULTS);
@@ -77,7 +94,12 @@ module cfl_cmd_cam
     UNIT_READ_ISSUE,
     UNIT_READING,
     UNIT_DONE,
-    UNIT_RETIRE
+    UNIT_RETIRE,
+    UNIT_VERIFY,
+    UNIT_VERIFY_ISSUE,
+    UNIT_VERIFYING,
+    UNIT_FALLBACK,
+    UNIT_LEAVE
   } unit_state_e;
 
   typedef enum logic [UNIT_RESULT_W-1:0] {
@@ -94,100 +116,97 @@ module cfl_cmd_cam
   } wba_t;
 
   // Unit table
-  unit_state_e                state_r                 [ENTRIES];
-  unit_state_e                state_nxt               [ENTRIES];
-  logic         [ENTRIES-1:0] dep_r                   [ENTRIES];
-  logic         [ENTRIES-1:0] dep_nxt                 [ENTRIES];
-  logic         [ENTRIES-1:0] pad_r;
-  logic         [ENTRIES-1:0] pad_nxt;
-  hop_e                       op_r                    [ENTRIES];
-  logic         [  TAG_W-1:0] tag_r                   [ENTRIES];
-  logic         [  LBA_W-1:0] lba_r                   [ENTRIES];
-  logic         [HSLOT_W-1:0] slot_r                  [ENTRIES];
-  logic         [  WBI_W-1:0] wbi_r                   [ENTRIES];
-  ppa_t                       ppa_r                   [ENTRIES];
-  logic         [ENTRIES-1:0] zero_r;
-  logic         [ENTRIES-1:0] joined_r;
-  logic         [ENTRIES-1:0] epoch_r;
-  unit_result_e               result_r                [ENTRIES];
+  unit_state_e                           state_r             [ENTRIES];
+  unit_state_e                           state_nxt           [ENTRIES];
+  logic         [ENTRIES-1:0]            pad_r;
+  logic         [ENTRIES-1:0]            pad_nxt;
+  hop_e                                  op_r                [ENTRIES];
+  logic         [  TAG_W-1:0]            tag_r               [ENTRIES];
+  logic         [ENTRIES-1:0][LBA_W-1:0] lba_r;
+  logic         [HSLOT_W-1:0]            slot_r              [ENTRIES];
+  logic         [  WBI_W-1:0]            wbi_r               [ENTRIES];
+  ppa_t                                  ppa_r               [ENTRIES];
+  logic         [ENTRIES-1:0]            zero_r;
+  logic         [ENTRIES-1:0]            joined_r;
+  logic         [ENTRIES-1:0]            epoch_r;
+  logic         [ENTRIES-1:0]            host_mapped_r;
+  unit_result_e                          result_r            [ENTRIES];
 
   // State decode
-  logic         [ENTRIES-1:0] free;
-  logic         [ENTRIES-1:0] active;
-  logic         [ENTRIES-1:0] writer;
-  logic         [ENTRIES-1:0] ordered;
-  logic         [ENTRIES-1:0] parked;
-  logic         [ENTRIES-1:0] retiring;
-  logic         [ENTRIES-1:0] completed;
-  logic         [ENTRIES-1:0] alloc_request;
-  logic         [ENTRIES-1:0] ureq_request;
-  logic         [ENTRIES-1:0] read_request;
-  logic         [ENTRIES-1:0] retire_request;
+  logic         [ENTRIES-1:0]            free;
+  logic         [ENTRIES-1:0]            active;
+  logic         [ENTRIES-1:0]            writer;
+  logic         [ENTRIES-1:0]            waiting;
+  logic         [ENTRIES-1:0]            ordered;
+  logic         [ENTRIES-1:0]            parked;
+  logic         [ENTRIES-1:0]            exiting;
+  logic         [ENTRIES-1:0]            completed;
+  logic         [ENTRIES-1:0]            alloc_request;
+  logic         [ENTRIES-1:0]            ureq_request;
+  logic         [ENTRIES-1:0]            read_request;
+  logic         [ENTRIES-1:0]            verify_request;
+  logic         [ENTRIES-1:0]            exit_request;
 
   // Insert
-  logic                       insert;
-  logic                       insert_writer;
-  logic                       free_any;
-  logic         [ENTRIES-1:0] free_grant;
-  logic         [ENTRIES-1:0] insert_grant;
-  logic         [ENTRIES-1:0] conflict;
+  logic                                  insert;
+  logic                                  insert_writer;
+  logic                                  free_any;
+  logic         [ENTRIES-1:0]            free_grant;
+  logic         [ENTRIES-1:0]            insert_grant;
 
   // Registered map and flash inputs
-  logic                       ursp_valid_r;
-  mrsp_t                      ursp_r;
-  logic                       wake_valid_r;
-  logic         [  WBI_W-1:0] wake_wbi_r;
-  logic                       hrd_done_valid_r;
-  hrd_done_t                  hrd_done_r;
-  logic         [ENTRIES-1:0] ursp_hit;
-  logic         [ENTRIES-1:0] wake_hit;
-  logic         [ENTRIES-1:0] hrd_done_hit;
-  logic                       ursp_wakes_itself;
-  logic                       hrd_oob_bad;
-  unit_result_e               hrd_result;
+  logic                                  ursp_valid_r;
+  mrsp_t                                 ursp_r;
+  logic                                  wake_valid_r;
+  logic         [  WBI_W-1:0]            wake_wbi_r;
+  logic         [ENTRIES-1:0]            ursp_hit;
+  logic         [ENTRIES-1:0]            wake_hit;
+  logic         [ENTRIES-1:0]            hrd_done_hit;
+  logic                                  ursp_wakes_itself;
 
   // Write-buffer allocation path
-  wba_t                       wba_payload;
-  wba_t                       wba;
-  logic         [ENTRIES-1:0] alloc_picked;
-  logic         [  UID_W-1:0] alloc_pick_index;
-  logic                       wba_fire;
+  wba_t                                  wba_payload;
+  wba_t                                  wba;
+  logic         [ENTRIES-1:0]            alloc_picked;
+  logic         [  UID_W-1:0]            alloc_pick_index;
+  logic                                  wba_fire;
 
   // Unit request path
-  logic         [ENTRIES-1:0] ureq_picked;
-  logic         [  UID_W-1:0] ureq_pick_index;
-  mreq_t                      ureq_payload;
-  logic                       ureq_fire;
+  logic         [ENTRIES-1:0]            ureq_picked;
+  logic         [  UID_W-1:0]            ureq_pick_index;
+  mreq_t                                 ureq_payload;
+  logic                                  ureq_fire;
 
   // Host read path
-  logic         [ENTRIES-1:0] read_picked;
-  logic         [  UID_W-1:0] read_pick_index;
-  hrd_req_t                   hrd_payload;
-  logic                       hrd_fire;
+  logic         [ENTRIES-1:0]            read_picked;
+  logic         [  UID_W-1:0]            read_pick_index;
+  logic                                  hrd_fire;
+  logic                                  read_done_valid;
+  logic         [  UID_W-1:0]            read_done_uid;
+  logic                                  read_done_fail;
+  logic                                  read_done_integrity;
+  logic                                  read_done_fallback;
+  unit_result_e                          read_result;
 
   // Pad path
-  logic         [ENTRIES-1:0] pad_picked;
-  logic         [  UID_W-1:0] pad_pick_index;
+  logic         [ENTRIES-1:0]            pad_picked;
+  logic         [  UID_W-1:0]            pad_pick_index;
 
-  // Retire path
-  logic                       retire_any;
-  logic         [ENTRIES-1:0] retire_grant;
-  logic         [  UID_W-1:0] retire_index;
-  logic                       retire_valid_r;
-  logic         [  UID_W-1:0] retire_index_r;
-  hop_e                       retire_op;
-  unit_result_e               retire_result;
-  logic                       done_valid_r;
-  logic         [  TAG_W-1:0] done_tag_r;
-  logic                       done_integrity_r;
-  logic                       done_media_r;
-  logic                       eleave_valid_r;
-  logic                       eleave_epoch_r;
-  logic                       evt_integrity_r;
-  logic                       evt_read_fail_r;
-  logic                       evt_write_unit_r;
-  logic                       evt_read_unit_r;
-  logic                       evt_fallback_disabled_r;
+  // Verify path
+  logic         [ENTRIES-1:0]            verify_picked;
+  logic         [  UID_W-1:0]            verify_pick_index;
+  logic                                  verify_fire;
+  logic                                  answer_valid;
+  logic         [  UID_W-1:0]            answer_uid;
+  logic                                  answer_pass;
+  logic                                  answer_epoch;
+  logic         [ENTRIES-1:0]            answer_hit;
+
+  // Exit path
+  logic         [ENTRIES-1:0]            exit_grant;
+  logic                                  exit_valid;
+  logic         [  UID_W-1:0]            exit_index;
+  unit_result_e                          exit_result;
 
   // Decode entry states
   always_comb begin
@@ -195,14 +214,15 @@ module cfl_cmd_cam
       free[entry] = state_r[entry] == UNIT_FREE;
       active[entry] = !(state_r[entry] inside {UNIT_FREE, UNIT_DONE, UNIT_RETIRE});
       writer[entry] = op_r[entry] inside {HOP_WRITE, HOP_UNMAP};
-      ordered[entry] = dep_r[entry] == '0;
+      waiting[entry] = state_r[entry] == UNIT_WAIT;
       parked[entry] = state_r[entry] == UNIT_PARKED;
-      retiring[entry] = state_r[entry] == UNIT_RETIRE;
+      exiting[entry] = state_r[entry] inside {UNIT_RETIRE, UNIT_LEAVE};
       completed[entry] = state_r[entry] inside {UNIT_DONE, UNIT_RETIRE};
       alloc_request[entry] = state_r[entry] == UNIT_ALLOC;
       ureq_request[entry] = state_r[entry] == UNIT_REQUEST;
       read_request[entry] = state_r[entry] == UNIT_READ;
-      retire_request[entry] = state_r[entry] == UNIT_DONE;
+      verify_request[entry] = state_r[entry] == UNIT_VERIFY;
+      exit_request[entry] = state_r[entry] inside {UNIT_DONE, UNIT_FALLBACK};
     end
   end
 
@@ -223,42 +243,38 @@ module cfl_cmd_cam
   assign insert_grant = insert ? free_grant : '0;
   assign insert_writer = i_ins_op inside {HOP_WRITE, HOP_UNMAP};
 
-  // Compare the new unit with every live unit
-  // Completed units are left out because their effect is already visible.
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      conflict[entry] = active[entry] && (lba_r[entry] == i_ins_lba)
-          && (writer[entry] || insert_writer);
-    end
-  end
-
-  // Update the dependency matrix
-  always_comb begin
-    for (int row = 0; row < ENTRIES; row++) begin
-      dep_nxt[row] = dep_r[row] & ~completed;
-      if (insert_grant[row]) begin
-        dep_nxt[row] = conflict;
-      end
-    end
-  end
+  // Order units on one LBA
+  cfl_cmd_hazard #(
+      .ENTRIES(ENTRIES)
+  ) u_hazard (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_insert_grant(insert_grant),
+      .i_ins_lba     (i_ins_lba),
+      .i_ins_writer  (insert_writer),
+      .i_lba         (lba_r),
+      .i_writer      (writer),
+      .i_free        (free),
+      .i_waiting     (waiting),
+      .i_active      (active),
+      .i_completed   (completed),
+      .o_ordered     (ordered)
+  );
 
   // Register map and flash inputs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ursp_valid_r <= 1'b0;
       wake_valid_r <= 1'b0;
-      hrd_done_valid_r <= 1'b0;
     end else begin
       ursp_valid_r <= i_ursp_valid;
       wake_valid_r <= i_wake_valid;
-      hrd_done_valid_r <= i_hrd_done_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     ursp_r <= i_ursp;
     wake_wbi_r <= i_wake_wbi;
-    hrd_done_r <= i_hrd_done;
   end
 
   // Match responses, wakes and read completions
@@ -266,30 +282,18 @@ module cfl_cmd_cam
     for (int entry = 0; entry < ENTRIES; entry++) begin
       ursp_hit[entry] = ursp_valid_r && (ursp_r.uid == UID_W'(entry));
       wake_hit[entry] = wake_valid_r && parked[entry] && (wbi_r[entry] == wake_wbi_r);
-      hrd_done_hit[entry] = hrd_done_valid_r && (hrd_done_r.uid == UID_W'(entry));
+      hrd_done_hit[entry] = read_done_valid && (read_done_uid == UID_W'(entry));
+      answer_hit[entry] = answer_valid && (answer_uid == UID_W'(entry));
     end
   end
 
   // A wake in the same cycle as the park goes straight back to the map
   assign ursp_wakes_itself = wake_valid_r && (wake_wbi_r == ursp_r.entry.value[WBI_W-1:0]);
 
-  // Check a finished host read
-  assign hrd_oob_bad = !zero_r[hrd_done_r.uid]
-      && ((hrd_done_r.oob.kind != OOB_DATA) || (hrd_done_r.oob.lba != lba_r[hrd_done_r.uid]));
-
-  always_comb begin
-    hrd_result = RESULT_OK;
-    if (hrd_done_r.fail) begin
-      hrd_result = RESULT_READ_FAIL;
-    end else if (hrd_oob_bad) begin
-      hrd_result = RESULT_INTEGRITY;
-    end
-  end
-
   // Write-buffer allocation path
-  assign wba_payload.uid  = alloc_pick_index;
-  assign wba_payload.lba  = lba_r[alloc_pick_index];
-  assign wba_payload.slot = slot_r[alloc_pick_index];
+  assign wba_payload.uid   = alloc_pick_index;
+  assign wba_payload.lba   = lba_r[alloc_pick_index];
+  assign wba_payload.slot  = slot_r[alloc_pick_index];
 
   cfl_cmd_issue #(
       .REQUESTERS(ENTRIES),
@@ -345,28 +349,42 @@ module cfl_cmd_cam
   assign ureq_fire = o_ureq_valid && i_ureq_ready;
 
   // Host read path
-  assign hrd_payload.uid = read_pick_index;
-  assign hrd_payload.ppa = ppa_r[read_pick_index];
-  assign hrd_payload.slot = slot_r[read_pick_index];
-  assign hrd_payload.zero = zero_r[read_pick_index];
-
-  cfl_cmd_issue #(
-      .REQUESTERS(ENTRIES),
-      .PAYLOAD_W ($bits(hrd_req_t))
-  ) u_read_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_request     (read_request),
-      .o_picked      (read_picked),
-      .o_pick_index  (read_pick_index),
-      .i_pick_keep   (1'b1),
-      .i_pick_payload(hrd_payload),
-      .o_valid       (o_hrd_valid),
-      .i_ready       (i_hrd_ready),
-      .o_payload     (o_hrd)
+  cfl_cmd_read #(
+      .ENTRIES(ENTRIES)
+  ) u_read (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_request         (read_request),
+      .o_picked          (read_picked),
+      .o_pick_index      (read_pick_index),
+      .i_pick_ppa        (ppa_r[read_pick_index]),
+      .i_pick_slot       (slot_r[read_pick_index]),
+      .i_pick_zero       (zero_r[read_pick_index]),
+      .o_hrd_valid       (o_hrd_valid),
+      .i_hrd_ready       (i_hrd_ready),
+      .o_hrd             (o_hrd),
+      .i_hrd_done_valid  (i_hrd_done_valid),
+      .i_hrd_done        (i_hrd_done),
+      .o_done_valid      (read_done_valid),
+      .o_done_uid        (read_done_uid),
+      .i_done_lba        (lba_r[read_done_uid]),
+      .i_done_zero       (zero_r[read_done_uid]),
+      .i_done_host_mapped(host_mapped_r[read_done_uid]),
+      .o_done_fail       (read_done_fail),
+      .o_done_integrity  (read_done_integrity),
+      .o_done_fallback   (read_done_fallback)
   );
 
   assign hrd_fire = o_hrd_valid && i_hrd_ready;
+
+  always_comb begin
+    read_result = RESULT_OK;
+    if (read_done_fail) begin
+      read_result = RESULT_READ_FAIL;
+    end else if (read_done_integrity) begin
+      read_result = RESULT_INTEGRITY;
+    end
+  end
 
   // Pad path
   // A pick whose unit has woken in the meantime is dropped, because its entry is programmed.
@@ -386,69 +404,72 @@ module cfl_cmd_cam
       .o_payload     (o_pad_wbi)
   );
 
-  // Retire path
-  cfl_cmd_arb #(
-      .REQUESTERS(ENTRIES)
-  ) u_retire_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(retire_request),
-      .i_advance(retire_any),
-      .o_valid  (retire_any),
-      .o_grant  (retire_grant)
+  // Verify path
+  cfl_cmd_verify #(
+      .ENTRIES    (ENTRIES),
+      .HOST_MAP_EN(HOST_MAP_EN)
+  ) u_verify (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_entry_write           (i_entry_write),
+      .i_entry_tag             (i_entry_tag),
+      .i_entry                 (i_entry),
+      .i_request               (verify_request),
+      .o_picked                (verify_picked),
+      .o_pick_index            (verify_pick_index),
+      .i_pick_lba              (lba_r[verify_pick_index]),
+      .i_pick_tag              (tag_r[verify_pick_index]),
+      .o_hvr_valid             (o_hvr_valid),
+      .i_hvr_ready             (i_hvr_ready),
+      .o_hvr                   (o_hvr),
+      .i_hvr_rsp_valid         (i_hvr_rsp_valid),
+      .i_hvr_rsp               (i_hvr_rsp),
+      .o_answer_valid          (answer_valid),
+      .o_answer_uid            (answer_uid),
+      .o_answer_pass           (answer_pass),
+      .o_answer_epoch          (answer_epoch),
+      .o_evt_fallback_tag      (o_evt_fallback_tag),
+      .o_evt_fallback_type     (o_evt_fallback_type),
+      .o_evt_fallback_subregion(o_evt_fallback_subregion),
+      .o_evt_fallback_dirty    (o_evt_fallback_dirty)
   );
 
-  cfl_cmd_encode #(
-      .WIDTH(ENTRIES)
-  ) u_retire_encode (
-      .i_onehot(retire_grant),
-      .o_index (retire_index)
+  assign verify_fire = o_hvr_valid && i_hvr_ready;
+
+  // Exit path
+  assign exit_result = result_r[exit_index];
+
+  cfl_cmd_retire #(
+      .ENTRIES    (ENTRIES),
+      .HOST_MAP_EN(HOST_MAP_EN)
+  ) u_retire (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_request              (exit_request),
+      .o_grant                (exit_grant),
+      .o_exit_valid           (exit_valid),
+      .o_exit_index           (exit_index),
+      .i_exit_fallback        (state_r[exit_index] == UNIT_LEAVE),
+      .i_exit_op              (op_r[exit_index]),
+      .i_exit_tag             (tag_r[exit_index]),
+      .i_exit_lost            (exit_result == RESULT_LOST),
+      .i_exit_read_fail       (exit_result == RESULT_READ_FAIL),
+      .i_exit_integrity       (exit_result == RESULT_INTEGRITY),
+      .i_exit_joined          (joined_r[exit_index]),
+      .i_exit_epoch           (epoch_r[exit_index]),
+      .o_done_valid           (o_done_valid),
+      .o_done_tag             (o_done_tag),
+      .o_done_integrity       (o_done_integrity),
+      .o_done_media           (o_done_media),
+      .o_eleave_valid         (o_eleave_valid),
+      .o_eleave_epoch         (o_eleave_epoch),
+      .o_evt_integrity        (o_evt_integrity),
+      .o_evt_read_fail        (o_evt_read_fail),
+      .o_evt_write_unit       (o_evt_write_unit),
+      .o_evt_read_unit        (o_evt_read_unit),
+      .o_evt_fallback_oob     (o_evt_fallback_oob),
+      .o_evt_fallback_disabled(o_evt_fallback_disabled)
   );
-
-  assign retire_op = op_r[retire_index_r];
-  assign retire_result = result_r[retire_index_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_valid_r <= 1'b0;
-      done_valid_r <= 1'b0;
-      eleave_valid_r <= 1'b0;
-      evt_integrity_r <= 1'b0;
-      evt_read_fail_r <= 1'b0;
-      evt_write_unit_r <= 1'b0;
-      evt_read_unit_r <= 1'b0;
-      evt_fallback_disabled_r <= 1'b0;
-    end else begin
-      retire_valid_r <= retire_any;
-      done_valid_r <= retire_valid_r;
-      eleave_valid_r <= retire_valid_r && joined_r[retire_index_r];
-      evt_integrity_r <= retire_valid_r && (retire_result == RESULT_INTEGRITY);
-      evt_read_fail_r <= retire_valid_r && (retire_result == RESULT_READ_FAIL);
-      evt_write_unit_r <= retire_valid_r && (retire_op == HOP_WRITE);
-      evt_read_unit_r <= retire_valid_r && (retire_op inside {HOP_READ, HOP_HMREAD});
-      evt_fallback_disabled_r <= retire_valid_r && (retire_op == HOP_HMREAD);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    retire_index_r <= retire_index;
-    done_tag_r <= tag_r[retire_index_r];
-    done_integrity_r <= retire_result == RESULT_INTEGRITY;
-    done_media_r <= retire_result inside {RESULT_LOST, RESULT_READ_FAIL};
-    eleave_epoch_r <= epoch_r[retire_index_r];
-  end
-
-  assign o_done_valid = done_valid_r;
-  assign o_done_tag = done_tag_r;
-  assign o_done_integrity = done_integrity_r;
-  assign o_done_media = done_media_r;
-  assign o_eleave_valid = eleave_valid_r;
-  assign o_eleave_epoch = eleave_epoch_r;
-  assign o_evt_integrity = evt_integrity_r;
-  assign o_evt_read_fail = evt_read_fail_r;
-  assign o_evt_write_unit = evt_write_unit_r;
-  assign o_evt_read_unit = evt_read_unit_r;
-  assign o_evt_fallback_disabled = evt_fallback_disabled_r;
 
   // Step every unit
   always_comb begin
@@ -463,7 +484,28 @@ module cfl_cmd_cam
         end
         UNIT_WAIT: begin
           if (ordered[entry]) begin
-            state_nxt[entry] = (op_r[entry] == HOP_WRITE) ? UNIT_ALLOC : UNIT_REQUEST;
+            if (op_r[entry] == HOP_WRITE) begin
+              state_nxt[entry] = UNIT_ALLOC;
+            end else if (HOST_MAP_EN && (op_r[entry] == HOP_HMREAD)) begin
+              state_nxt[entry] = UNIT_VERIFY;
+            end else begin
+              state_nxt[entry] = UNIT_REQUEST;
+            end
+          end
+        end
+        UNIT_VERIFY: begin
+          if (verify_picked[entry]) begin
+            state_nxt[entry] = UNIT_VERIFY_ISSUE;
+          end
+        end
+        UNIT_VERIFY_ISSUE: begin
+          if (verify_fire && (o_hvr.uid == UID_W'(entry))) begin
+            state_nxt[entry] = UNIT_VERIFYING;
+          end
+        end
+        UNIT_VERIFYING: begin
+          if (answer_hit[entry]) begin
+            state_nxt[entry] = answer_pass ? UNIT_READ : UNIT_REQUEST;
           end
         end
         UNIT_ALLOC: begin
@@ -524,11 +566,17 @@ module cfl_cmd_cam
         end
         UNIT_READING: begin
           if (hrd_done_hit[entry]) begin
-            state_nxt[entry] = UNIT_DONE;
+            state_nxt[entry] = read_done_fallback ? UNIT_FALLBACK : UNIT_DONE;
           end
         end
+        UNIT_FALLBACK: begin
+          if (exit_grant[entry]) begin
+            state_nxt[entry] = UNIT_LEAVE;
+          end
+        end
+        UNIT_LEAVE: state_nxt[entry] = UNIT_REQUEST;
         UNIT_DONE: begin
-          if (retire_grant[entry]) begin
+          if (exit_grant[entry]) begin
             state_nxt[entry] = UNIT_RETIRE;
           end
         end
@@ -542,12 +590,10 @@ module cfl_cmd_cam
     if (!i_rst_n) begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         state_r[entry] <= UNIT_FREE;
-        dep_r[entry]   <= '0;
       end
       pad_r <= '0;
     end else begin
       state_r <= state_nxt;
-      dep_r   <= dep_nxt;
       pad_r   <= pad_nxt;
     end
   end
@@ -561,7 +607,17 @@ module cfl_cmd_cam
         lba_r[entry] <= i_ins_lba;
         slot_r[entry] <= i_ins_slot;
         joined_r[entry] <= 1'b0;
+        host_mapped_r[entry] <= 1'b0;
         result_r[entry] <= RESULT_OK;
+      end
+      if (verify_fire && (o_hvr.uid == UID_W'(entry))) begin
+        ppa_r[entry]  <= o_hvr.entry.l2p.value;
+        zero_r[entry] <= 1'b0;
+      end
+      if (answer_hit[entry] && answer_pass) begin
+        joined_r[entry] <= 1'b1;
+        epoch_r[entry] <= answer_epoch;
+        host_mapped_r[entry] <= 1'b1;
       end
       if (wba_fire && (wba.uid == UID_W'(entry))) begin
         wbi_r[entry] <= i_wb_index;
@@ -579,49 +635,13 @@ module cfl_cmd_cam
         end
       end
       if (hrd_done_hit[entry]) begin
-        result_r[entry] <= hrd_result;
+        result_r[entry] <= read_result;
+        host_mapped_r[entry] <= 1'b0;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  logic [ENTRIES-1:0] dep_bad;
-  logic [ENTRIES-1:0] order_bad;
-
-  // Check every dependency against the entries it joins
-  always_comb begin
-    for (int row = 0; row < ENTRIES; row++) begin
-      dep_bad[row]   = 1'b0;
-      order_bad[row] = 1'b0;
-      for (int column = 0; column < ENTRIES; column++) begin
-        if (dep_r[row][column]) begin
-          if ((row == column) || (state_r[row] != UNIT_WAIT) || free[column]
-              || dep_r[column][row] || (lba_r[row] != lba_r[column])
-              || !(writer[row] || writer[column])) begin
-            dep_bad[row] = 1'b1;
-          end
-        end
-        if ((row != column) && active[row] && active[column] && (state_r[row] != UNIT_WAIT)
-            && (state_r[column] != UNIT_WAIT) && (lba_r[row] == lba_r[column])
-            && (writer[row] || writer[column])) begin
-          order_bad[row] = 1'b1;
-        end
-      end
-    end
-  end
-
-  property p_dep_consistent;
-    @(posedge i_clk) disable iff (!i_rst_n) dep_bad == '0;
-  endproperty
-  a_dep_consistent :
-  assert property (p_dep_consistent);
-
-  property p_conflicts_serialized;
-    @(posedge i_clk) disable iff (!i_rst_n) order_bad == '0;
-  endproperty
-  a_conflicts_serialized :
-  assert property (p_conflicts_serialized);
-
   property p_insert_into_free;
     @(posedge i_clk) disable iff (!i_rst_n) insert |-> $onehot(
         insert_grant & free
@@ -646,7 +666,7 @@ module cfl_cmd_cam
 
   property p_hrd_done_expected;
     @(posedge i_clk) disable iff (!i_rst_n)
-        hrd_done_valid_r |-> state_r[hrd_done_r.uid] == UNIT_READING;
+        read_done_valid |-> state_r[read_done_uid] == UNIT_READING;
   endproperty
   a_hrd_done_expected :
   assert property (p_hrd_done_expected);
@@ -657,13 +677,34 @@ module cfl_cmd_cam
   a_pad_parked :
   assert property (p_pad_parked);
 
-  property p_one_retire;
+  property p_one_exit;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        retiring
-    ) && (retire_valid_r == |retiring);
+        exiting
+    ) && (exit_valid == |exiting);
   endproperty
-  a_one_retire :
-  assert property (p_one_retire);
+  a_one_exit :
+  assert property (p_one_exit);
+
+  property p_answer_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) answer_valid |-> state_r[answer_uid] == UNIT_VERIFYING;
+  endproperty
+  a_answer_expected :
+  assert property (p_answer_expected);
+
+  property p_verify_host_map;
+    @(posedge i_clk) disable iff (!i_rst_n) o_hvr_valid |-> (op_r[o_hvr.uid] == HOP_HMREAD)
+        && (state_r[o_hvr.uid] == UNIT_VERIFY_ISSUE) && (o_hvr.lba == lba_r[o_hvr.uid]);
+  endproperty
+  a_verify_host_map :
+  assert property (p_verify_host_map);
+
+  property p_host_mapped_read;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        read_done_valid && host_mapped_r[read_done_uid] |-> joined_r[read_done_uid]
+        && !zero_r[read_done_uid];
+  endproperty
+  a_host_mapped_read :
+  assert property (p_host_mapped_read);
 `endif
 
 endmodule

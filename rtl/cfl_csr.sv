@@ -11,9 +11,7 @@ module cfl_csr
     localparam int SB_COUNT_W = $clog2(SUPERBLOCKS + 1),
     localparam int PROG_UNITS_W = $clog2(MAX_PLANES * UNITS_PER_PAGE + 1),
     localparam int STROBE_W = APB_DATA_W / 8,
-    localparam int PROT_W = 3,
-    localparam int KEY_STATES = 3,
-    localparam int KEY_STATE_W = $clog2(KEY_STATES)
+    localparam int PROT_W = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -53,14 +51,14 @@ module cfl_csr
     input logic                  i_gc_active,
 
     // Host-held map key and epoch
-    input  logic [KEY_STATE_W-1:0] i_key_state,
-    input  logic                   i_gen_exhausted,
-    input  logic [    EPOCH_W-1:0] i_epoch,
-    input  logic [      GEN_W-1:0] i_generation,
-    output logic                   o_rotate_valid,
-    input  logic                   i_rotate_ready,
-    output logic [      KEY_W-1:0] o_stage_key,
-    output logic [    NONCE_W-1:0] o_stage_nonce,
+    input  key_state_e               i_key_state,
+    input  logic                     i_gen_exhausted,
+    input  logic       [EPOCH_W-1:0] i_epoch,
+    input  logic       [  GEN_W-1:0] i_generation,
+    output logic                     o_rotate_valid,
+    input  logic                     i_rotate_ready,
+    output logic       [  KEY_W-1:0] o_stage_key,
+    output logic       [NONCE_W-1:0] o_stage_nonce,
 
     // Counter events
     input logic                    i_evt_host_write_unit,
@@ -146,7 +144,6 @@ module cfl_csr
   localparam int STATUS_GEN_EXHAUSTED = 7;
   localparam int POOL_FREE = 0;
   localparam int POOL_RETIRED = 16;
-  localparam logic [KEY_STATE_W-1:0] KEY_STATE_ROTATING = KEY_STATE_W'(2);
   localparam int KEY_WORDS = KEY_W / APB_DATA_W;
 
   // Counters
@@ -186,39 +183,39 @@ module cfl_csr
   localparam int CNT_INVALID_COMMANDS = 28;
 
   // APB transfer
-  logic                                           sample;
-  logic                                           access_done;
-  logic                                           pready_r;
-  logic                                           pslverr_r;
-  logic [     APB_DATA_W-1:0]                     prdata_r;
+  logic                                                 sample;
+  logic                                                 access_done;
+  logic                                                 pready_r;
+  logic                                                 pslverr_r;
+  logic       [     APB_DATA_W-1:0]                     prdata_r;
 
   // Address decode
-  logic [     REG_PAGE_W-1:0]                     page;
-  logic [         WORD_W-1:0]                     word;
-  logic [COUNTER_INDEX_W-1:0]                     counter_index;
-  logic                                           counter_exists;
-  logic                                           counter_high;
-  logic                                           aligned;
-  logic                                           readable;
-  logic                                           writable;
-  logic                                           access_error;
-  logic [     APB_DATA_W-1:0]                     read_data;
-  logic                                           write_strobe;
+  logic       [     REG_PAGE_W-1:0]                     page;
+  logic       [         WORD_W-1:0]                     word;
+  logic       [COUNTER_INDEX_W-1:0]                     counter_index;
+  logic                                                 counter_exists;
+  logic                                                 counter_high;
+  logic                                                 aligned;
+  logic                                                 readable;
+  logic                                                 writable;
+  logic                                                 access_error;
+  logic       [     APB_DATA_W-1:0]                     read_data;
+  logic                                                 write_strobe;
 
   // Counter capture
-  logic                                           capture_pending_r;
-  logic [COUNTER_INDEX_W-1:0]                     capture_index_r;
-  logic [ COUNTER_HIGH_W-1:0]                     capture_value_r;
-  logic [       COUNTERS-1:0][COUNTER_HIGH_W-1:0] capture_r;
+  logic                                                 capture_pending_r;
+  logic       [COUNTER_INDEX_W-1:0]                     capture_index_r;
+  logic       [ COUNTER_HIGH_W-1:0]                     capture_value_r;
+  logic       [       COUNTERS-1:0][COUNTER_HIGH_W-1:0] capture_r;
 
   // Registers
-  cfg_t                                           cfg_r;
-  logic                                           rotate_pending_r;
-  logic                                           clear_map_loss_r;
-  logic [      KEY_WORDS-1:0][    APB_DATA_W-1:0] key_r;
-  logic [        NONCE_W-1:0]                     nonce_r;
-  logic                                           block_ready_r;
-  logic [    KEY_STATE_W-1:0]                     key_state;
+  cfg_t                                                 cfg_r;
+  logic                                                 rotate_pending_r;
+  logic                                                 clear_map_loss_r;
+  logic       [      KEY_WORDS-1:0][    APB_DATA_W-1:0] key_r;
+  logic       [        NONCE_W-1:0]                     nonce_r;
+  logic                                                 block_ready_r;
+  key_state_e                                           key_state;
 
   // Reset values of the configuration registers
   // Hold one victim's relocations and the map pages they can dirty
@@ -262,7 +259,7 @@ module cfl_csr
   end
 
   // Show a pending rotate as rotating before the host-held map takes it
-  assign key_state = rotate_pending_r ? KEY_STATE_ROTATING : i_key_state;
+  assign key_state = rotate_pending_r ? KEY_ROTATING : i_key_state;
 
   // Decode the address and select read data
   always_comb begin
@@ -302,7 +299,7 @@ module cfl_csr
           read_data[STATUS_READ_ONLY] = i_read_only;
           read_data[STATUS_GC_ACTIVE] = i_gc_active;
           read_data[STATUS_MAP_LOSS] = i_map_loss;
-          read_data[STATUS_KEY_STATE+:KEY_STATE_W] = key_state;
+          read_data[STATUS_KEY_STATE+:$bits(key_state_e)] = key_state;
           read_data[STATUS_GEN_EXHAUSTED] = i_gen_exhausted;
         end
         WORD_POOL: begin
