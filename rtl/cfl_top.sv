@@ -35,10 +35,7 @@ module cfl_top
 
     // Export stream
     output logic              o_exp_tvalid,
-    // The export stream carries nothing until the host-held map is built in
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              i_exp_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [BEAT_W-1:0] o_exp_tdata,
     output logic              o_exp_tlast,
 
@@ -244,64 +241,110 @@ module cfl_top
   logic                          evt_gc_cas_fail;
   logic                          evt_map_loss_cleared;
 
-  // Outputs toward the host-held map, which is not instantiated yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Host-held map
+  logic                          hvr_valid;
+  logic                          hvr_ready;
+  hvr_req_t                      hvr;
+  logic                          hvr_rsp_valid;
+  hvr_rsp_t                      hvr_rsp;
+  logic                          hmc_valid;
+  logic                          hmc_ready;
+  hmc_req_t                      hmc;
+  logic                          hmr_valid;
+  logic                          hmr_ready;
+  hmc_rsp_t                      hmr;
+  logic                          hint_valid;
+  logic                          hint_ready;
+  logic        [SUBREGION_W-1:0] hint_subregion;
   logic                          dirty_valid;
+  logic                          dirty_ready;
   logic        [      LBA_W-1:0] dirty_lba;
+  logic                          xrd_valid;
   logic                          xrd_ready;
+  logic        [      LBA_W-1:0] xrd_lba;
   logic                          xrd_rsp_valid;
   logic        [      LBA_W-1:0] xrd_rsp_lba;
   l2p_t                          xrd_rsp_entry;
+  logic                          hjoin_valid;
   logic                          map_epoch;
   logic                          rotate_valid;
+  logic                          rotate_ready;
   logic        [      KEY_W-1:0] stage_key;
   logic        [    NONCE_W-1:0] stage_nonce;
-  /* verilator lint_on UNUSEDSIGNAL */
+  key_state_e                    key_state;
+  logic        [    EPOCH_W-1:0] hm_epoch;
+  logic        [      GEN_W-1:0] hm_generation;
+  logic                          gen_exhausted;
+  logic                          evt_fallback_tag;
+  logic                          evt_fallback_type;
+  logic                          evt_fallback_subregion;
+  logic                          evt_fallback_dirty;
+  logic                          evt_fallback_oob;
 
   // Command intake
   cfl_cmd #(
-      .USER_LBAS(USER_LBAS)
+      .USER_LBAS  (USER_LBAS),
+      .HOST_MAP_EN(HOST_MAP_EN)
   ) u_cmd (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
-      .i_block_ready          (block_ready),
-      .i_read_only            (read_only),
-      .i_cmd_valid            (i_cmd_valid),
-      .o_cmd_ready            (o_cmd_ready),
-      .i_cmd                  (i_cmd),
-      .o_rsp_valid            (o_rsp_valid),
-      .i_rsp_ready            (i_rsp_ready),
-      .o_rsp                  (o_rsp),
-      .o_ureq_valid           (ureq_valid),
-      .i_ureq_ready           (ureq_ready),
-      .o_ureq                 (ureq),
-      .i_ursp_valid           (ursp_valid),
-      .i_ursp                 (ursp),
-      .i_wake_valid           (wake_valid),
-      .i_wake_wbi             (wake_wbi),
-      .o_eleave_valid         (eleave_valid),
-      .o_eleave_epoch         (eleave_epoch),
-      .o_wba_valid            (wba_valid),
-      .i_wba_ready            (wba_ready),
-      .o_wba_lba              (wba_lba),
-      .o_wba_slot             (wba_slot),
-      .i_wb_head              (wb_head),
-      .i_wb_tail              (wb_tail),
-      .o_padw_valid           (padw_valid),
-      .i_padw_ready           (padw_ready),
-      .o_padw_wbi             (padw_wbi),
-      .o_hrd_valid            (hrd_valid),
-      .i_hrd_ready            (hrd_ready),
-      .o_hrd                  (hrd),
-      .i_hrd_done_valid       (hrd_done_valid),
-      .i_hrd_done             (hrd_done),
-      .o_evt_busy_tag         (evt_busy_tag),
-      .o_evt_invalid          (evt_invalid),
-      .o_evt_integrity        (evt_integrity),
-      .o_evt_read_fail        (evt_read_fail),
-      .o_evt_write_unit       (evt_write_unit),
-      .o_evt_read_unit        (evt_read_unit),
-      .o_evt_fallback_disabled(evt_fallback_disabled)
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_block_ready           (block_ready),
+      .i_read_only             (read_only),
+      .i_cmd_valid             (i_cmd_valid),
+      .o_cmd_ready             (o_cmd_ready),
+      .i_cmd                   (i_cmd),
+      .o_rsp_valid             (o_rsp_valid),
+      .i_rsp_ready             (i_rsp_ready),
+      .o_rsp                   (o_rsp),
+      .o_ureq_valid            (ureq_valid),
+      .i_ureq_ready            (ureq_ready),
+      .o_ureq                  (ureq),
+      .i_ursp_valid            (ursp_valid),
+      .i_ursp                  (ursp),
+      .i_wake_valid            (wake_valid),
+      .i_wake_wbi              (wake_wbi),
+      .o_eleave_valid          (eleave_valid),
+      .o_eleave_epoch          (eleave_epoch),
+      .o_wba_valid             (wba_valid),
+      .i_wba_ready             (wba_ready),
+      .o_wba_lba               (wba_lba),
+      .o_wba_slot              (wba_slot),
+      .i_wb_head               (wb_head),
+      .i_wb_tail               (wb_tail),
+      .o_padw_valid            (padw_valid),
+      .i_padw_ready            (padw_ready),
+      .o_padw_wbi              (padw_wbi),
+      .o_hrd_valid             (hrd_valid),
+      .i_hrd_ready             (hrd_ready),
+      .o_hrd                   (hrd),
+      .i_hrd_done_valid        (hrd_done_valid),
+      .i_hrd_done              (hrd_done),
+      .o_hvr_valid             (hvr_valid),
+      .i_hvr_ready             (hvr_ready),
+      .o_hvr                   (hvr),
+      .i_hvr_rsp_valid         (hvr_rsp_valid),
+      .i_hvr_rsp               (hvr_rsp),
+      .o_hmc_valid             (hmc_valid),
+      .i_hmc_ready             (hmc_ready),
+      .o_hmc                   (hmc),
+      .i_hmr_valid             (hmr_valid),
+      .o_hmr_ready             (hmr_ready),
+      .i_hmr                   (hmr),
+      .i_hint_valid            (hint_valid),
+      .o_hint_ready            (hint_ready),
+      .i_hint_subregion        (hint_subregion),
+      .o_evt_busy_tag          (evt_busy_tag),
+      .o_evt_invalid           (evt_invalid),
+      .o_evt_integrity         (evt_integrity),
+      .o_evt_read_fail         (evt_read_fail),
+      .o_evt_write_unit        (evt_write_unit),
+      .o_evt_read_unit         (evt_read_unit),
+      .o_evt_fallback_tag      (evt_fallback_tag),
+      .o_evt_fallback_type     (evt_fallback_type),
+      .o_evt_fallback_subregion(evt_fallback_subregion),
+      .o_evt_fallback_dirty    (evt_fallback_dirty),
+      .o_evt_fallback_oob      (evt_fallback_oob),
+      .o_evt_fallback_disabled (evt_fallback_disabled)
   );
 
   // Map cache and L2P pipeline
@@ -381,15 +424,15 @@ module cfl_top
       .o_eflip_ready      (eflip_ready),
       .o_old_epoch_empty  (old_epoch_empty),
       .o_dirty_valid      (dirty_valid),
-      .i_dirty_ready      (1'b1),
+      .i_dirty_ready      (dirty_ready),
       .o_dirty_lba        (dirty_lba),
-      .i_xrd_valid        (1'b0),
+      .i_xrd_valid        (xrd_valid),
       .o_xrd_ready        (xrd_ready),
-      .i_xrd_lba          ('0),
+      .i_xrd_lba          (xrd_lba),
       .o_xrd_rsp_valid    (xrd_rsp_valid),
       .o_xrd_rsp_lba      (xrd_rsp_lba),
       .o_xrd_rsp_entry    (xrd_rsp_entry),
-      .i_hjoin_valid      (1'b0),
+      .i_hjoin_valid      (hjoin_valid),
       .o_epoch            (map_epoch),
       .o_map_loss         (map_loss),
       .i_clear_map_loss   (clear_map_loss),
@@ -581,14 +624,14 @@ module cfl_top
 
   // Garbage collector
   cfl_gc #(
-      .DIES              (DIES),
-      .PLANES            (PLANES),
-      .PAGES             (PAGES),
-      .SUPERBLOCKS       (SUPERBLOCKS),
-      .USER_LBAS         (USER_LBAS),
-      .SEG_ENTRIES       (SEG_ENTRIES),
-      .SEGMENTS          (SEGMENTS),
-      .MAP_PAGE_UNITS    (MAP_PAGE_UNITS)
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .SUPERBLOCKS   (SUPERBLOCKS),
+      .USER_LBAS     (USER_LBAS),
+      .SEG_ENTRIES   (SEG_ENTRIES),
+      .SEGMENTS      (SEGMENTS),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
   ) u_gc (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -708,12 +751,12 @@ module cfl_top
       .i_free_count            (free_count),
       .i_retired_count         (retired_count),
       .i_gc_active             (gc_active),
-      .i_key_state             ('0),
-      .i_gen_exhausted         (1'b0),
-      .i_epoch                 ('0),
-      .i_generation            ('0),
+      .i_key_state             (key_state),
+      .i_gen_exhausted         (gen_exhausted),
+      .i_epoch                 (hm_epoch),
+      .i_generation            (hm_generation),
       .o_rotate_valid          (rotate_valid),
-      .i_rotate_ready          (1'b0),
+      .i_rotate_ready          (rotate_ready),
       .o_stage_key             (stage_key),
       .o_stage_nonce           (stage_nonce),
       .i_evt_host_write_unit   (evt_write_unit),
@@ -724,11 +767,11 @@ module cfl_top
       .i_evt_prog_summary_unit (evt_prog_summary),
       .i_evt_prog_pad_units    (evt_prog_pad_units),
       .i_evt_erase             (evt_erase),
-      .i_evt_fallback_tag      (1'b0),
-      .i_evt_fallback_subregion(1'b0),
-      .i_evt_fallback_dirty    (1'b0),
-      .i_evt_fallback_oob      (1'b0),
-      .i_evt_fallback_type     (1'b0),
+      .i_evt_fallback_tag      (evt_fallback_tag),
+      .i_evt_fallback_subregion(evt_fallback_subregion),
+      .i_evt_fallback_dirty    (evt_fallback_dirty),
+      .i_evt_fallback_oob      (evt_fallback_oob),
+      .i_evt_fallback_type     (evt_fallback_type),
       .i_evt_fallback_disabled (evt_fallback_disabled),
       .i_evt_gc_victim         (evt_gc_victim),
       .i_evt_gc_relocation     (evt_gc_relocation),
@@ -748,9 +791,77 @@ module cfl_top
       .i_evt_invalid           (evt_invalid)
   );
 
-  // Export stream stays idle without the host-held map
-  assign o_exp_tvalid = 1'b0;
-  assign o_exp_tdata  = '0;
-  assign o_exp_tlast  = 1'b0;
+  // Host-held map
+  if (HOST_MAP_EN) begin : g_host_map
+    cfl_hmap u_hmap (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_hvr_valid     (hvr_valid),
+        .o_hvr_ready     (hvr_ready),
+        .i_hvr           (hvr),
+        .o_hvr_rsp_valid (hvr_rsp_valid),
+        .o_hvr_rsp       (hvr_rsp),
+        .i_hmc_valid     (hmc_valid),
+        .o_hmc_ready     (hmc_ready),
+        .i_hmc           (hmc),
+        .o_hmr_valid     (hmr_valid),
+        .i_hmr_ready     (hmr_ready),
+        .o_hmr           (hmr),
+        .o_hint_valid    (hint_valid),
+        .i_hint_ready    (hint_ready),
+        .o_hint_subregion(hint_subregion),
+        .i_dirty_valid   (dirty_valid),
+        .o_dirty_ready   (dirty_ready),
+        .i_dirty_lba     (dirty_lba),
+        .o_xrd_valid     (xrd_valid),
+        .i_xrd_ready     (xrd_ready),
+        .o_xrd_lba       (xrd_lba),
+        .i_xrd_rsp_valid (xrd_rsp_valid),
+        .i_xrd_rsp_lba   (xrd_rsp_lba),
+        .i_xrd_rsp_entry (xrd_rsp_entry),
+        .o_hjoin_valid   (hjoin_valid),
+        .i_epoch         (map_epoch),
+        .o_exp_tvalid    (o_exp_tvalid),
+        .i_exp_tready    (i_exp_tready),
+        .o_exp_tdata     (o_exp_tdata),
+        .o_exp_tlast     (o_exp_tlast),
+        .i_rotate_valid  (rotate_valid),
+        .o_rotate_ready  (rotate_ready),
+        .i_stage_key     (stage_key),
+        .i_stage_nonce   (stage_nonce),
+        .o_key_state     (key_state),
+        .o_epoch         (hm_epoch),
+        .o_generation    (hm_generation),
+        .o_gen_exhausted (gen_exhausted),
+        .i_hint_threshold(cfg.hint_threshold)
+    );
+  end else begin : g_no_host_map
+    logic unused_host_map;
+
+    // Tie off the host-held map
+    assign unused_host_map = ^{hvr_valid, hvr, hmc_valid, hmc, hmr_ready, hint_ready, dirty_valid,
+                               dirty_lba, xrd_ready, xrd_rsp_valid, xrd_rsp_lba, xrd_rsp_entry,
+                               map_epoch, rotate_valid, stage_key, stage_nonce, i_exp_tready};
+    assign hvr_ready = 1'b0;
+    assign hvr_rsp_valid = 1'b0;
+    assign hvr_rsp = '0;
+    assign hmc_ready = 1'b0;
+    assign hmr_valid = 1'b0;
+    assign hmr = '0;
+    assign hint_valid = 1'b0;
+    assign hint_subregion = '0;
+    assign dirty_ready = 1'b1;
+    assign xrd_valid = 1'b0;
+    assign xrd_lba = '0;
+    assign hjoin_valid = 1'b0;
+    assign rotate_ready = 1'b0;
+    assign key_state = KEY_UNSET;
+    assign hm_epoch = '0;
+    assign hm_generation = '0;
+    assign gen_exhausted = 1'b0;
+    assign o_exp_tvalid = 1'b0;
+    assign o_exp_tdata = '0;
+    assign o_exp_tlast = 1'b0;
+  end
 
 endmodule
