@@ -2,6 +2,8 @@ rtl/cfl_pkg.sv
 rtl/cfl_map_pkg.sv
 rtl/cfl_ram_sp.sv
 rtl/cfl_ram_1r1w.sv
+rtl/cfl_hmap_sha.sv
+rtl/cfl_hmap_mac.sv
 rtl/cfl_cmd_arb.sv
 rtl/cfl_cmd_encode.sv
 rtl/cfl_cmd_issue.sv

@@ -1,0 +1,326 @@
+// HMAC-SHA-256 pipes
+module cfl_hmap_mac
+  import cfl_pkg::*;
+#(
+    parameter  int PIPES         = 4,
+    parameter  int ID_W          = 8,
+    localparam int WORD_W        = 32,
+    localparam int MESSAGE_WORDS = 4,
+    localparam int MESSAGE_W     = MESSAGE_WORDS * WORD_W
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_job_valid,
+    output logic                 o_job_ready,
+    input  logic [MESSAGE_W-1:0] i_job_message,
+    input  logic [     ID_W-1:0] i_job_id,
+    output logic                 o_mac_valid,
+    output logic [     ID_W-1:0] o_mac_id,
+    output logic [    MAC_W-1:0] o_mac,
+    output logic                 o_idle,
+    input  logic                 i_rekey_valid,
+    output logic                 o_rekey_ready,
+    input  logic [    KEY_W-1:0] i_rekey_key,
+    output logic                 o_rekey_done
+);
+
+  localparam int BYTE_W = 8;
+  localparam int STATE_WORDS = 8;
+  localparam int BLOCK_WORDS = 16;
+  localparam int DIGEST_W = STATE_WORDS * WORD_W;
+  localparam int BLOCK_W = BLOCK_WORDS * WORD_W;
+  localparam int BLOCK_BYTES = BLOCK_W / BYTE_W;
+  localparam int ROUNDS = 64;
+  localparam int MAC_LATENCY = 2 * (ROUNDS + 1) + 1;
+  localparam int REKEY_LATENCY = MAC_LATENCY;
+  localparam int REKEY_PIPE = 0;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Initial hash value of FIPS 180-4, section 5.3.3
+  localparam logic [DIGEST_W-1:0] SHA_IV = {
+    word_t'('h6a09e667),
+    word_t'('hbb67ae85),
+    word_t'('h3c6ef372),
+    word_t'('ha54ff53a),
+    word_t'('h510e527f),
+    word_t'('h9b05688c),
+    word_t'('h1f83d9ab),
+    word_t'('h5be0cd19)
+  };
+
+  // Padding of the inner and outer blocks, each after one block of key
+  localparam word_t PAD_WORD = 'h80000000;
+  localparam int INNER_BITS = BLOCK_W + MESSAGE_W;
+  localparam int OUTER_BITS = BLOCK_W + DIGEST_W;
+  localparam int INNER_TAIL_W = BLOCK_W - MESSAGE_W;
+  localparam int OUTER_TAIL_W = BLOCK_W - DIGEST_W;
+  localparam logic [INNER_TAIL_W-1:0] INNER_TAIL = {PAD_WORD, (INNER_TAIL_W - WORD_W)'(INNER_BITS)};
+  localparam logic [OUTER_TAIL_W-1:0] OUTER_TAIL = {PAD_WORD, (OUTER_TAIL_W - WORD_W)'(OUTER_BITS)};
+
+  // Key pads
+  localparam logic [BYTE_W-1:0] IPAD_BYTE = 'h36;
+  localparam logic [BYTE_W-1:0] OPAD_BYTE = 'h5c;
+  localparam logic [BLOCK_W-1:0] IPAD = {BLOCK_BYTES{IPAD_BYTE}};
+  localparam logic [BLOCK_W-1:0] OPAD = {BLOCK_BYTES{OPAD_BYTE}};
+
+  typedef enum logic [2:0] {
+    PIPE_IDLE,
+    PIPE_INNER,
+    PIPE_OUTER,
+    PIPE_KEY_INNER,
+    PIPE_KEY_OUTER
+  } pipe_e;
+
+  pipe_e                stage_r       [PIPES];
+  logic  [    ID_W-1:0] id_r          [PIPES];
+  logic  [DIGEST_W-1:0] ipad_state_r;
+  logic  [DIGEST_W-1:0] opad_state_r;
+  logic                 mac_valid_r;
+  logic  [    ID_W-1:0] mac_id_r;
+  logic  [   MAC_W-1:0] mac_r;
+  logic                 rekey_done_r;
+
+  logic  [   PIPES-1:0] core_start;
+  logic  [   PIPES-1:0] core_follow;
+  logic  [DIGEST_W-1:0] core_chain    [PIPES];
+  logic  [ BLOCK_W-1:0] core_block    [PIPES];
+  logic  [   PIPES-1:0] core_final;
+  logic  [DIGEST_W-1:0] core_digest   [PIPES];
+  logic  [   PIPES-1:0] free;
+  logic  [   PIPES-1:0] take;
+  logic  [   PIPES-1:0] inner_end;
+  logic  [   PIPES-1:0] outer_end;
+  logic                 all_idle;
+  logic                 rekey_busy;
+  logic                 job_fire;
+  logic                 rekey_fire;
+  logic                 key_inner_end;
+  logic                 key_outer_end;
+  logic                 result_valid;
+  logic  [    ID_W-1:0] result_id;
+  logic  [   MAC_W-1:0] result_mac;
+
+  // Find the pipes that can take a job
+  always_comb begin
+    all_idle = 1'b1;
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      inner_end[pipe] = (stage_r[pipe] == PIPE_INNER) && core_final[pipe];
+      outer_end[pipe] = (stage_r[pipe] == PIPE_OUTER) && core_final[pipe];
+      free[pipe] = (stage_r[pipe] == PIPE_IDLE) || outer_end[pipe];
+      all_idle = all_idle && (stage_r[pipe] == PIPE_IDLE);
+    end
+    key_inner_end = (stage_r[REKEY_PIPE] == PIPE_KEY_INNER) && core_final[REKEY_PIPE];
+    key_outer_end = (stage_r[REKEY_PIPE] == PIPE_KEY_OUTER) && core_final[REKEY_PIPE];
+    rekey_busy = (stage_r[REKEY_PIPE] == PIPE_KEY_INNER) || (stage_r[REKEY_PIPE] == PIPE_KEY_OUTER);
+  end
+
+  // Hold jobs back while a rekey waits, so that the pipes drain for it
+  assign o_job_ready = i_rst_n && !i_rekey_valid && !rekey_busy && (free != '0);
+  assign o_idle = all_idle && !mac_valid_r;
+  assign o_rekey_ready = i_rst_n && o_idle;
+  assign job_fire = i_job_valid && o_job_ready;
+  assign rekey_fire = i_rekey_valid && o_rekey_ready;
+
+  // Give a job to the lowest free pipe
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    take  = '0;
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      if (free[pipe] && !found) begin
+        take[pipe] = job_fire;
+        found = 1'b1;
+      end
+    end
+  end
+
+  // Choose each core's block
+  always_comb begin
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      core_start[pipe] = take[pipe] || inner_end[pipe];
+      core_follow[pipe] = inner_end[pipe];
+      core_chain[pipe] = inner_end[pipe] ? opad_state_r : ipad_state_r;
+      core_block[pipe] = inner_end[pipe] ? {DIGEST_W'(0), OUTER_TAIL} : {i_job_message, INNER_TAIL};
+    end
+
+    // The opad state register holds the key until the opad block starts
+    if (rekey_fire || key_inner_end) begin
+      core_start[REKEY_PIPE] = 1'b1;
+      core_chain[REKEY_PIPE] = SHA_IV;
+    end
+    if (rekey_fire) begin
+      core_block[REKEY_PIPE] = {i_rekey_key, OUTER_TAIL_W'(0)} ^ IPAD;
+    end else if (key_inner_end) begin
+      core_block[REKEY_PIPE] = {opad_state_r, OUTER_TAIL_W'(0)} ^ OPAD;
+    end
+  end
+
+  // Compression cores
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
+    cfl_hmap_sha u_sha (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_start       (core_start[pipe]),
+        .i_follow      (core_follow[pipe]),
+        .i_chain       (core_chain[pipe]),
+        .i_block       (core_block[pipe]),
+        .o_digest_valid(core_final[pipe]),
+        .o_digest      (core_digest[pipe])
+    );
+  end
+
+  // Step each pipe through its blocks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int pipe = 0; pipe < PIPES; pipe++) begin
+        stage_r[pipe] <= PIPE_IDLE;
+      end
+    end else begin
+      for (int pipe = 0; pipe < PIPES; pipe++) begin
+        if (take[pipe]) begin
+          stage_r[pipe] <= PIPE_INNER;
+        end else if (inner_end[pipe]) begin
+          stage_r[pipe] <= PIPE_OUTER;
+        end else if (outer_end[pipe]) begin
+          stage_r[pipe] <= PIPE_IDLE;
+        end
+      end
+      if (rekey_fire) begin
+        stage_r[REKEY_PIPE] <= PIPE_KEY_INNER;
+      end else if (key_inner_end) begin
+        stage_r[REKEY_PIPE] <= PIPE_KEY_OUTER;
+      end else if (key_outer_end) begin
+        stage_r[REKEY_PIPE] <= PIPE_IDLE;
+      end
+    end
+  end
+
+  // Keep job IDs and midstates
+  always_ff @(posedge i_clk) begin
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      if (take[pipe]) begin
+        id_r[pipe] <= i_job_id;
+      end
+    end
+    if (key_inner_end) begin
+      ipad_state_r <= core_digest[REKEY_PIPE];
+    end
+    if (rekey_fire) begin
+      opad_state_r <= i_rekey_key;
+    end else if (key_outer_end) begin
+      opad_state_r <= core_digest[REKEY_PIPE];
+    end
+  end
+
+  // Pick the finished MAC, at most one pipe ends its outer block in a cycle
+  always_comb begin
+    result_valid = outer_end != '0;
+    result_id = '0;
+    result_mac = '0;
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      if (outer_end[pipe]) begin
+        result_id  = result_id | id_r[pipe];
+        result_mac = result_mac | core_digest[pipe][DIGEST_W-1-:MAC_W];
+      end
+    end
+  end
+
+  // Register the results
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_valid_r  <= 1'b0;
+      rekey_done_r <= 1'b0;
+    end else begin
+      mac_valid_r  <= result_valid;
+      rekey_done_r <= key_outer_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (result_valid) begin
+      mac_id_r <= result_id;
+      mac_r    <= result_mac;
+    end
+  end
+
+  assign o_mac_valid = mac_valid_r;
+  assign o_mac_id = mac_id_r;
+  assign o_mac = mac_r;
+  assign o_rekey_done = rekey_done_r;
+
+`ifndef SYNTHESIS
+  if (KEY_W != DIGEST_W) begin : g_bad_key
+    $error("cfl_hmap_mac: the opad state register must hold the key");
+  end
+
+  a_job_to_one_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> $onehot(take))
+  else $error("cfl_hmap_mac: job taken by %b", take);
+
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(outer_end))
+  else $error("cfl_hmap_mac: pipes %b end together", outer_end);
+
+  a_rekey_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rekey_fire |-> all_idle && !job_fire && !o_mac_valid)
+  else $error("cfl_hmap_mac: rekey taken while busy");
+
+  a_rekey_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rekey_fire |=> (!job_fire && !o_rekey_done) [* REKEY_LATENCY - 1] ##1 o_rekey_done)
+  else
+    $error("cfl_hmap_mac: job taken or rekey not done %0d cycles after the rekey", REKEY_LATENCY);
+
+  // Delay every job and rekey by the fixed latency
+  logic [MAC_LATENCY-1:0] job_history_r;
+  logic [REKEY_LATENCY-1:0] rekey_history_r;
+  logic [ID_W-1:0] id_history_r[MAC_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_history_r   <= '0;
+      rekey_history_r <= '0;
+    end else begin
+      job_history_r   <= {job_history_r[MAC_LATENCY-2:0], job_fire};
+      rekey_history_r <= {rekey_history_r[REKEY_LATENCY-2:0], rekey_fire};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    id_history_r[0] <= i_job_id;
+    for (int cycle = 1; cycle < MAC_LATENCY; cycle++) begin
+      id_history_r[cycle] <= id_history_r[cycle-1];
+    end
+  end
+
+  a_result_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mac_valid == job_history_r[MAC_LATENCY-1])
+  else
+    $error(
+        "cfl_hmap_mac: result valid is %0b %0d cycles after the job valid was %0b",
+        o_mac_valid,
+        MAC_LATENCY,
+        job_history_r[MAC_LATENCY-1]
+    );
+
+  a_result_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mac_valid |-> o_mac_id == id_history_r[MAC_LATENCY-1])
+  else $error("cfl_hmap_mac: result ID %0d, job ID %0d", o_mac_id, id_history_r[MAC_LATENCY-1]);
+
+  a_rekey_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rekey_done == rekey_history_r[REKEY_LATENCY-1])
+  else
+    $error(
+        "cfl_hmap_mac: rekey done is %0b %0d cycles after the rekey was %0b",
+        o_rekey_done,
+        REKEY_LATENCY,
+        rekey_history_r[REKEY_LATENCY-1]
+    );
+`endif
+
+endmodule
