@@ -31,7 +31,7 @@ module cfl_hmap_mac
   localparam int BLOCK_W = BLOCK_WORDS * WORD_W;
   localparam int BLOCK_BYTES = BLOCK_W / BYTE_W;
   localparam int ROUNDS = 64;
-  localparam int MAC_LATENCY = 2 * (ROUNDS + 1) + 1;
+  localparam int MAC_LATENCY = 2 * (ROUNDS + 1) + 2;
   localparam int REKEY_LATENCY = MAC_LATENCY;
   localparam int REKEY_PIPE = 0;
 
@@ -65,54 +65,61 @@ module cfl_hmap_mac
   localparam logic [BLOCK_W-1:0] OPAD = {BLOCK_BYTES{OPAD_BYTE}};
 
   typedef enum logic [2:0] {
-    PIPE_IDLE,
-    PIPE_INNER,
-    PIPE_OUTER,
-    PIPE_KEY_INNER,
-    PIPE_KEY_OUTER
-  } pipe_e;
+    BLOCK_NONE,
+    BLOCK_INNER,
+    BLOCK_OUTER,
+    BLOCK_KEY_INNER,
+    BLOCK_KEY_OUTER
+  } block_e;
 
-  pipe_e                stage_r       [PIPES];
-  logic  [    ID_W-1:0] id_r          [PIPES];
-  logic  [DIGEST_W-1:0] ipad_state_r;
-  logic  [DIGEST_W-1:0] opad_state_r;
-  logic                 mac_valid_r;
-  logic  [    ID_W-1:0] mac_id_r;
-  logic  [   MAC_W-1:0] mac_r;
-  logic                 rekey_done_r;
+  block_e                 block_r       [PIPES];
+  logic   [    PIPES-1:0] load_r;
+  logic                   key_load_r;
+  logic   [MESSAGE_W-1:0] message_r;
+  logic   [     ID_W-1:0] load_id_r;
+  logic   [     ID_W-1:0] id_r          [PIPES];
+  logic   [ DIGEST_W-1:0] ipad_state_r;
+  logic   [ DIGEST_W-1:0] opad_state_r;
+  logic                   mac_valid_r;
+  logic   [     ID_W-1:0] mac_id_r;
+  logic   [    MAC_W-1:0] mac_r;
+  logic                   rekey_done_r;
 
-  logic  [   PIPES-1:0] core_start;
-  logic  [   PIPES-1:0] core_follow;
-  logic  [DIGEST_W-1:0] core_chain    [PIPES];
-  logic  [ BLOCK_W-1:0] core_block    [PIPES];
-  logic  [   PIPES-1:0] core_final;
-  logic  [DIGEST_W-1:0] core_digest   [PIPES];
-  logic  [   PIPES-1:0] free;
-  logic  [   PIPES-1:0] take;
-  logic  [   PIPES-1:0] inner_end;
-  logic  [   PIPES-1:0] outer_end;
-  logic                 all_idle;
-  logic                 rekey_busy;
-  logic                 job_fire;
-  logic                 rekey_fire;
-  logic                 key_inner_end;
-  logic                 key_outer_end;
-  logic                 result_valid;
-  logic  [    ID_W-1:0] result_id;
-  logic  [   MAC_W-1:0] result_mac;
+  logic   [    PIPES-1:0] core_start;
+  logic   [    PIPES-1:0] core_follow;
+  logic   [ DIGEST_W-1:0] core_chain    [PIPES];
+  logic   [  BLOCK_W-1:0] core_block    [PIPES];
+  logic   [    PIPES-1:0] core_last;
+  logic   [    PIPES-1:0] core_final;
+  logic   [ DIGEST_W-1:0] core_digest   [PIPES];
+  logic   [    PIPES-1:0] free;
+  logic   [    PIPES-1:0] take;
+  logic   [    PIPES-1:0] inner_end;
+  logic   [    PIPES-1:0] outer_end;
+  logic                   all_idle;
+  logic                   rekey_busy;
+  logic                   job_fire;
+  logic                   rekey_fire;
+  logic                   key_inner_end;
+  logic                   key_outer_end;
+  logic                   result_valid;
+  logic   [     ID_W-1:0] result_id;
+  logic   [    MAC_W-1:0] result_mac;
 
-  // Find the pipes that can take a job
+  // Find the pipes that can start a job in the next cycle
   always_comb begin
-    all_idle = 1'b1;
+    all_idle = !key_load_r && (load_r == '0);
     for (int pipe = 0; pipe < PIPES; pipe++) begin
-      inner_end[pipe] = (stage_r[pipe] == PIPE_INNER) && core_final[pipe];
-      outer_end[pipe] = (stage_r[pipe] == PIPE_OUTER) && core_final[pipe];
-      free[pipe] = (stage_r[pipe] == PIPE_IDLE) || outer_end[pipe];
-      all_idle = all_idle && (stage_r[pipe] == PIPE_IDLE);
+      inner_end[pipe] = (block_r[pipe] == BLOCK_INNER) && core_final[pipe];
+      outer_end[pipe] = (block_r[pipe] == BLOCK_OUTER) && core_final[pipe];
+      free[pipe] = !load_r[pipe] && ((block_r[pipe] == BLOCK_NONE) ||
+                                     ((block_r[pipe] == BLOCK_OUTER) && (core_last[pipe] || core_final[pipe])));
+      all_idle = all_idle && (block_r[pipe] == BLOCK_NONE);
     end
-    key_inner_end = (stage_r[REKEY_PIPE] == PIPE_KEY_INNER) && core_final[REKEY_PIPE];
-    key_outer_end = (stage_r[REKEY_PIPE] == PIPE_KEY_OUTER) && core_final[REKEY_PIPE];
-    rekey_busy = (stage_r[REKEY_PIPE] == PIPE_KEY_INNER) || (stage_r[REKEY_PIPE] == PIPE_KEY_OUTER);
+    key_inner_end = (block_r[REKEY_PIPE] == BLOCK_KEY_INNER) && core_final[REKEY_PIPE];
+    key_outer_end = (block_r[REKEY_PIPE] == BLOCK_KEY_OUTER) && core_final[REKEY_PIPE];
+    rekey_busy = key_load_r || (block_r[REKEY_PIPE] == BLOCK_KEY_INNER) ||
+                 (block_r[REKEY_PIPE] == BLOCK_KEY_OUTER);
   end
 
   // Hold jobs back while a rekey waits, so that the pipes drain for it
@@ -135,24 +142,44 @@ module cfl_hmap_mac
     end
   end
 
+  // Register the job and the key, so that no port feeds an adder
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r     <= '0;
+      key_load_r <= 1'b0;
+    end else begin
+      load_r     <= take;
+      key_load_r <= rekey_fire;
+    end
+  end
+
+  // A pipe's ID changes as its job starts, because the job before may end in that cycle
+  always_ff @(posedge i_clk) begin
+    if (job_fire) begin
+      message_r <= i_job_message;
+      load_id_r <= i_job_id;
+    end
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      if (load_r[pipe]) begin
+        id_r[pipe] <= load_id_r;
+      end
+    end
+  end
+
   // Choose each core's block
   always_comb begin
     for (int pipe = 0; pipe < PIPES; pipe++) begin
-      core_start[pipe] = take[pipe] || inner_end[pipe];
+      core_start[pipe]  = load_r[pipe] || inner_end[pipe];
       core_follow[pipe] = inner_end[pipe];
-      core_chain[pipe] = inner_end[pipe] ? opad_state_r : ipad_state_r;
-      core_block[pipe] = inner_end[pipe] ? {DIGEST_W'(0), OUTER_TAIL} : {i_job_message, INNER_TAIL};
+      core_chain[pipe]  = inner_end[pipe] ? opad_state_r : ipad_state_r;
+      core_block[pipe]  = inner_end[pipe] ? {DIGEST_W'(0), OUTER_TAIL} : {message_r, INNER_TAIL};
     end
 
     // The opad state register holds the key until the opad block starts
-    if (rekey_fire || key_inner_end) begin
+    if (key_load_r || key_inner_end) begin
       core_start[REKEY_PIPE] = 1'b1;
       core_chain[REKEY_PIPE] = SHA_IV;
-    end
-    if (rekey_fire) begin
-      core_block[REKEY_PIPE] = {i_rekey_key, OUTER_TAIL_W'(0)} ^ IPAD;
-    end else if (key_inner_end) begin
-      core_block[REKEY_PIPE] = {opad_state_r, OUTER_TAIL_W'(0)} ^ OPAD;
+      core_block[REKEY_PIPE] = {opad_state_r, OUTER_TAIL_W'(0)} ^ (key_load_r ? IPAD : OPAD);
     end
   end
 
@@ -165,44 +192,38 @@ module cfl_hmap_mac
         .i_follow      (core_follow[pipe]),
         .i_chain       (core_chain[pipe]),
         .i_block       (core_block[pipe]),
+        .o_last_round  (core_last[pipe]),
         .o_digest_valid(core_final[pipe]),
         .o_digest      (core_digest[pipe])
     );
   end
 
-  // Step each pipe through its blocks
+  // Track the block that each core runs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int pipe = 0; pipe < PIPES; pipe++) begin
-        stage_r[pipe] <= PIPE_IDLE;
+        block_r[pipe] <= BLOCK_NONE;
       end
     end else begin
       for (int pipe = 0; pipe < PIPES; pipe++) begin
-        if (take[pipe]) begin
-          stage_r[pipe] <= PIPE_INNER;
+        if (load_r[pipe]) begin
+          block_r[pipe] <= BLOCK_INNER;
         end else if (inner_end[pipe]) begin
-          stage_r[pipe] <= PIPE_OUTER;
-        end else if (outer_end[pipe]) begin
-          stage_r[pipe] <= PIPE_IDLE;
+          block_r[pipe] <= BLOCK_OUTER;
+        end else if (core_final[pipe]) begin
+          block_r[pipe] <= BLOCK_NONE;
         end
       end
-      if (rekey_fire) begin
-        stage_r[REKEY_PIPE] <= PIPE_KEY_INNER;
+      if (key_load_r) begin
+        block_r[REKEY_PIPE] <= BLOCK_KEY_INNER;
       end else if (key_inner_end) begin
-        stage_r[REKEY_PIPE] <= PIPE_KEY_OUTER;
-      end else if (key_outer_end) begin
-        stage_r[REKEY_PIPE] <= PIPE_IDLE;
+        block_r[REKEY_PIPE] <= BLOCK_KEY_OUTER;
       end
     end
   end
 
-  // Keep job IDs and midstates
+  // Keep the midstates
   always_ff @(posedge i_clk) begin
-    for (int pipe = 0; pipe < PIPES; pipe++) begin
-      if (take[pipe]) begin
-        id_r[pipe] <= i_job_id;
-      end
-    end
     if (key_inner_end) begin
       ipad_state_r <= core_digest[REKEY_PIPE];
     end
@@ -261,6 +282,11 @@ module cfl_hmap_mac
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(outer_end))
   else $error("cfl_hmap_mac: pipes %b end together", outer_end);
+
+  a_start_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (load_r != '0) |-> (load_r & (core_start & ~core_follow)) == load_r)
+  else $error("cfl_hmap_mac: job for pipes %b not started", load_r);
 
   a_rekey_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

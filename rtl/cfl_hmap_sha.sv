@@ -12,6 +12,7 @@ module cfl_hmap_sha #(
     input  logic                i_follow,
     input  logic [DIGEST_W-1:0] i_chain,
     input  logic [ BLOCK_W-1:0] i_block,
+    output logic                o_last_round,
     output logic                o_digest_valid,
     output logic [DIGEST_W-1:0] o_digest
 );
@@ -257,6 +258,7 @@ module cfl_hmap_sha #(
     end
   end
 
+  assign o_last_round   = busy_r && (round_r == ROUND_W'(ROUNDS - 1));
   assign o_digest_valid = final_r;
 
 `ifndef SYNTHESIS

@@ -19,12 +19,13 @@ MESSAGE_BYTES = 16
 MAC_BYTES = 8
 
 # Each pipe runs an inner and an outer block of 64 rounds and one feed-forward
-# cycle each, and takes its next job in the feed-forward cycle of the outer block.
-# Results and the rekey's done pulse leave from a register one cycle later.
+# cycle each, so it takes a job every PIPE_CYCLES cycles. A job or key is
+# registered for one cycle before its first block starts, and results and the
+# rekey's done pulse leave from a register one cycle after the last block.
 BLOCK_CYCLES = 64 + 1
 PIPE_CYCLES = 2 * BLOCK_CYCLES
-MAC_LATENCY = PIPE_CYCLES + 1
-REKEY_LATENCY = PIPE_CYCLES + 1
+MAC_LATENCY = PIPE_CYCLES + 2
+REKEY_LATENCY = PIPE_CYCLES + 2
 
 INPUTS = ["i_rst_n", "i_job_valid", "i_job_message", "i_job_id", "i_rekey_valid", "i_rekey_key"]
 
