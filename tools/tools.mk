@@ -37,11 +37,14 @@ SYNTH_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc
 # Leave out the cells that the platform bars
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Constraints, by default those of the top level, which also fit a unit alone
+SYNTH_SDC ?= syn/$(TOP).sdc
+
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= medium
 
 # List the macro Liberty files last, because the first library sets the units
-SYNTH_ARGS = -top $(TOP) -filelist $(FILELIST) -sdc syn/$(TOP).sdc -reset i_rst_n \
+SYNTH_ARGS = -top $(TOP) -filelist $(FILELIST) -sdc $(SYNTH_SDC) -reset i_rst_n \
   -define CFL_ASAP7_MACROS -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
   -rc $(ASAP7_DIR)/setRC.tcl $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
   $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)) \
