@@ -1,5 +1,6 @@
 rtl/cfl_pkg.sv
 rtl/cfl_map_pkg.sv
+rtl/cfl_hmap_pkg.sv
 rtl/cfl_ram_sp.sv
 rtl/cfl_ram_1r1w.sv
 rtl/cfl_cmd_arb.sv
@@ -50,5 +51,11 @@ rtl/cfl_gc_retireq.sv
 rtl/cfl_gc_pace.sv
 rtl/cfl_gc_select.sv
 rtl/cfl_gc.sv
+rtl/cfl_hmap_fifo.sv
+rtl/cfl_hmap_cam.sv
+rtl/cfl_hmap_dirty.sv
+rtl/cfl_hmap_verify.sv
+rtl/cfl_hmap_export.sv
+rtl/cfl_hmap.sv
 rtl/cfl_csr.sv
 rtl/cfl_top.sv
