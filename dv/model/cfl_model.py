@@ -6,6 +6,8 @@ from .encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_R
                         HOP_WRITE, MAX_LEN, ST_INTEGRITY, ST_INVALID, ST_MEDIA_ERROR, ST_OK,
                         ST_READ_ONLY, ST_ROTATE_KEY, ST_UNSUPPORTED, SUBREGION_LBAS, TAGS,
                         TEST_GEOMETRY)
+from .hmap_model import (DISABLED, GC_OWNER, OOB, PASS, REASON_COUNTERS, REASONS, HostMapModel,
+                         subregion_of)
 from .slots import ZERO
 
 COUNTERS = [
@@ -99,6 +101,20 @@ class Expectation:
     alternatives: tuple = ()
     undo: dict = None
     records: list = field(default_factory=list)
+    hmap_id: int = None
+    export: dict = None
+    hm_read: "HostMappedRead" = None
+
+
+@dataclass
+class HostMappedRead:
+    """The check outcomes an HMREAD unit may have, PASS or a fallback reason."""
+
+    lba: int
+    entry: int
+    accepted: int
+    in_rotation: bool = False
+    outcomes: set = field(default_factory=set)
 
 
 class ModelError(AssertionError):
@@ -111,6 +127,7 @@ class FtlModel:
     def __init__(self, geometry=TEST_GEOMETRY):
         self.geometry = geometry
         self.write_id = 0
+        self.oob_check = None
         self.reset()
 
     def reset(self):
@@ -126,6 +143,11 @@ class FtlModel:
         self.uncertain_pending = {}
         self.history = {}
         self.transition = False
+        self.hmap = HostMapModel() if self.geometry.host_map_en else None
+        self.hmap_ids = 0
+        self.hm_reads = []
+        self.hm_in_flight = {}
+        self.flushed_at = {}
 
     # Legality at acceptance
 
@@ -176,6 +198,8 @@ class FtlModel:
             if self.transition:
                 expectation.alternatives = (ST_READ_ONLY,)
                 expectation.undo = {}
+            if self.hmap is not None:
+                expectation.hmap_id = self._hmap_id()
             for lba, content in zip(lbas, contents):
                 if content is not None and content[1] != lba:
                     raise ModelError(f"signature {content} does not name LBA {lba}")
@@ -185,18 +209,24 @@ class FtlModel:
                         self.expected_read(lba), content or ZERO}
                     self.uncertain_pending[lba] = self.uncertain_pending.get(lba, 0) + 1
                 expectation.records.append(self._store(lba, content, cycle))
+                if self.hmap is not None:
+                    self.hmap.dirty(lba, expectation.hmap_id, maybe=expectation.undo is not None)
             if cmd.op == HOP_WRITE:
                 self.counters["HOST_WRITE_UNITS"] += cmd.len
                 expectation.writes = list(signatures)
             return expectation
         if cmd.op in (HOP_READ, HOP_HMREAD):
+            hm_read = None
             if cmd.op == HOP_HMREAD:
-                if not geometry.host_map_en:
-                    self.counters["FALLBACK_DISABLED"] += 1
-                elif not self.key_loaded:
-                    self.counters["FALLBACK_TAG"] += 1
+                hm_read = HostMappedRead(cmd.lba, cmd.entry, cycle)
+                if self.hmap is None:
+                    hm_read.outcomes.add(DISABLED)
                 else:
-                    raise ModelError("HMREAD with a loaded key is not modelled yet")
+                    hm_read.in_rotation = self.hmap.rotating is not None
+                    hm_read.outcomes |= self._check(cmd.lba, cmd.entry, hm_read.in_rotation)
+                    self.hm_in_flight[cmd.tag] = hm_read
+                self.hm_reads.append(hm_read)
+                self._count_fallback(hm_read, +1)
             self.counters["HOST_READ_UNITS"] += cmd.len
             reads = []
             status = ST_OK
@@ -218,20 +248,31 @@ class FtlModel:
                         status = ST_MEDIA_ERROR
                 else:
                     reads.append(content)
-            return Expectation(status=status, reads=reads)
+            return Expectation(status=status, reads=reads, hm_read=hm_read)
         if cmd.op == HOP_FLUSH:
             covered = [signature for signature, acked in self.unflushed.items() if acked < cycle]
             return Expectation(status=ST_OK, durable=covered)
         if cmd.op == HOP_EXPORT:
             if not geometry.host_map_en:
                 return Expectation(status=ST_UNSUPPORTED)
-            if not self.key_loaded:
-                return Expectation(status=ST_ROTATE_KEY)
-            raise ModelError("EXPORT with a loaded key is not modelled yet")
+            number = self._hmap_id()
+            subregion = subregion_of(cmd.lba)
+            status, index, generation, state = self.hmap.export(number, subregion)
+            expectation = Expectation(status=status, hmap_id=number)
+            if status == ST_OK:
+                expectation.export = {"subregion": subregion, "slot": index,
+                                      "generation": generation, "epoch": state.epoch,
+                                      "key": state.key, "nonce": state.nonce,
+                                      "accepted": cycle}
+            self._recheck()
+            return expectation
         if cmd.op == HOP_DEACTIVATE:
             if not geometry.host_map_en:
                 return Expectation(status=ST_UNSUPPORTED)
-            return Expectation(status=ST_OK)
+            number = self._hmap_id()
+            self.hmap.deactivate(number, subregion_of(cmd.lba))
+            self._recheck()
+            return Expectation(status=ST_OK, hmap_id=number)
         raise ModelError(f"unhandled op {cmd.op}")
 
     def _store(self, lba, content, cycle):
@@ -250,6 +291,12 @@ class FtlModel:
         if tag not in self.tags:
             raise ModelError(f"response for tag {tag}, which has no command in flight")
         cmd, expectation = self.tags.pop(tag)
+        self.hm_in_flight.pop(tag, None)
+        if self.hmap is not None and expectation.hmap_id is not None:
+            if cmd.op in (HOP_WRITE, HOP_UNMAP):
+                self.hmap.settle(expectation.hmap_id, cycle)
+            else:
+                self.hmap.end(expectation.hmap_id)
         if cmd.op in (HOP_WRITE, HOP_UNMAP) and expectation.status == ST_OK:
             refused = status == ST_READ_ONLY and ST_READ_ONLY in expectation.alternatives
             if refused:
@@ -304,9 +351,96 @@ class FtlModel:
                 return None
         raise ModelError(f"content {content} was never written")
 
-    def flushed(self, signatures):
+    def flushed(self, signatures, cycle=None):
         for signature in signatures:
             self.unflushed.pop(signature, None)
+            self.flushed_at.setdefault(signature, cycle)
+
+    # Host-held map
+
+    def _hmap_id(self):
+        self.hmap_ids += 1
+        return self.hmap_ids
+
+    def _check(self, lba, entry, in_rotation=False):
+        """Outcomes of every check of an HMREAD, the read at the entry's PPA included."""
+        outcomes = set()
+        for outcome in self.hmap.check(lba, entry, accepted_in_rotation=in_rotation):
+            if isinstance(outcome, tuple):
+                good = self.oob_check is None or self.oob_check(outcome[1], lba)
+                outcomes.add(PASS if good else OOB)
+            else:
+                outcomes.add(outcome)
+        return outcomes
+
+    def _recheck(self, lba=None):
+        """A read in flight may see the newest state too."""
+        for hm_read in self.hm_in_flight.values():
+            if lba is None or hm_read.lba == lba:
+                self._count_fallback(hm_read, -1)
+                hm_read.outcomes |= self._check(hm_read.lba, hm_read.entry, hm_read.in_rotation)
+                self._count_fallback(hm_read, +1)
+
+    def _count_fallback(self, hm_read, step):
+        """Keep the fallback counters at the reads whose only outcome is their reason."""
+        if len(hm_read.outcomes) == 1:
+            (outcome,) = hm_read.outcomes
+            if outcome != PASS:
+                self.counters[REASON_COUNTERS[outcome]] += step
+
+    def rotate(self, key, nonce):
+        """CTRL.ROTATE was written. Returns the rotation's ID for rotation_done."""
+        number = self._hmap_id()
+        self.hmap.rotate(number, key, nonce)
+        for cmd, expectation in self.tags.values():
+            if cmd.op == HOP_EXPORT and expectation.status == ST_OK and \
+                    ST_ROTATE_KEY not in expectation.alternatives:
+                expectation.alternatives += (ST_ROTATE_KEY,)
+        self.key_loaded = True
+        self._recheck()
+        return number
+
+    def rotation_done(self, number):
+        self.hmap.end(number)
+
+    def gc_move(self, lba, current):
+        """A relocation of the LBA was programmed. Its CAS succeeds if its data is current."""
+        if self.hmap is not None:
+            self.hmap.dirty(lba, GC_OWNER, maybe=not current)
+            self._recheck(lba)
+
+    def gc_settled(self, cycle):
+        """Every relocation CAS has been answered."""
+        if self.hmap is not None:
+            self.hmap.settle(GC_OWNER, cycle)
+
+    def fallback_bounds(self):
+        """Fewest and most HMREADs that may have fallen back for each reason."""
+        bounds = {}
+        for reason in REASONS:
+            low = sum(1 for read in self.hm_reads if read.outcomes == {reason})
+            high = sum(1 for read in self.hm_reads if reason in read.outcomes)
+            bounds[REASON_COUNTERS[reason]] = (low, high)
+        return bounds
+
+    def fallbacks_feasible(self, seen):
+        """Whether each HMREAD can be given one of its outcomes so that the counts match.
+
+        seen maps each fallback counter to its value. An HMREAD that passed counts under
+        no reason. By Hall's condition it suffices that, for every set of outcomes, the
+        reads whose outcomes all lie in it are no more than its counts allow.
+        """
+        counts = {reason: seen[REASON_COUNTERS[reason]] for reason in REASONS}
+        counts[PASS] = len(self.hm_reads) - sum(counts.values())
+        if counts[PASS] < 0:
+            return False
+        names = list(counts)
+        for mask in range(1, 1 << len(names)):
+            chosen = {names[index] for index in range(len(names)) if mask >> index & 1}
+            inside = sum(1 for read in self.hm_reads if read.outcomes <= chosen)
+            if inside > sum(counts[name] for name in chosen):
+                return False
+        return True
 
     def inject(self, lba, status):
         """The unit holding the LBA's current data fails its reads with status."""
