@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 test-nohm summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,10 +51,10 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map map4
+BENCHES := top map map4 nohm
 
 top_DIR := dv/tests
-top_MODULES := $(filter-out test_map4_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
+top_MODULES := $(filter-out test_map4_% test_nohm_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
 top_TOPLEVEL ?= cfl_top
 top_DUT ?= cfl_top
 top_SOURCES ?= $(SOURCES) $(wildcard dv/tb/*.sv)
@@ -75,6 +75,14 @@ map4_DUT ?= cfl_top
 map4_SOURCES ?= $(top_SOURCES)
 map4_PARAMS ?= $(PARAMS_map4)
 
+# Host-mapped reads, exports and deactivates on the configuration without the host-held map
+nohm_DIR := dv/tests
+nohm_MODULES := $(sort $(basename $(notdir $(wildcard $(nohm_DIR)/test_nohm_*.py))))
+nohm_TOPLEVEL ?= cfl_top
+nohm_DUT ?= cfl_top
+nohm_SOURCES ?= $(top_SOURCES)
+nohm_PARAMS ?= $(PARAMS_no_host_map)
+
 SIMS ?= $(SIM) verilator
 
 # The long garbage-collection tests run on the first simulator only, because
@@ -92,7 +100,8 @@ SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-se
 # The GC cases of the 4-unit bench take over an hour together, so make test
 # leaves them out and make test-map4 runs them
 OUTSIDE_TEST ?= test_map4_gc test_map4_failures
-TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(SEED_RUNS)
+TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) \
+  $(nohm_MODULES) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
@@ -154,6 +163,7 @@ test-model:
 test-top: $(top_MODULES)
 test-map: $(map_MODULES)
 test-map4: $(map4_MODULES)
+test-nohm: $(nohm_MODULES)
 $(BENCHES:%=test-%):
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$($(@:test-%=%)_MODULES))
 

@@ -11,21 +11,31 @@ from cocotb_bus.bus import Bus
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT, REG_GC_LOW, REG_GC_RESERVE,
-                             REG_GC_START, REG_GC_STOP, REG_GEOMETRY, REG_ID, REG_POOL,
-                             REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT, FtlModel,
-                             counter_address, open_streams)
-from model.encodings import (FCK_DONE, FOP_PROGRAM, FOP_READ, HOP_FLUSH, HOP_HMREAD, HOP_READ, HOP_WRITE,
-                             OOB_DATA, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, POOL_HOST, POOL_META, SUMMARY_MSLOTS,
-                             STATUS_NAMES, ST_INTEGRITY, ST_OK, TAGS, TEST_GEOMETRY, Completion,
-                             Descriptor, HostCommand, HostResponse)
+from model.cfl_model import (COUNTER_INDEX, COUNTERS, ID_VALUE, REG_AGING_LIMIT, REG_CTRL,
+                             REG_EPOCH, REG_GC_LOW, REG_GC_RESERVE, REG_GC_START, REG_GC_STOP,
+                             REG_GENERATION, REG_GEOMETRY, REG_HINT_THRESHOLD, REG_ID, REG_KEY0,
+                             REG_KEY_NONCE, REG_POOL, REG_STATUS, REG_WL_INTERVAL, REG_WL_LIMIT,
+                             FtlModel, counter_address, open_streams)
+from model.encodings import (FCK_DONE, FOP_PROGRAM, FOP_READ, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD,
+                             HOP_READ, HOP_WRITE, L2P, L2P_BUFFERED, L2P_LOST, L2P_MAPPED,
+                             L2P_UNMAPPED, MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, OOB_DATA,
+                             POOL_HOST, POOL_META, PPA, ST_INTEGRITY, ST_OK, ST_ROTATE_KEY,
+                             STATUS_NAMES, SUBREGION_LBAS, SUMMARY_MSLOTS, TAGS, TEST_GEOMETRY,
+                             WB_ENTRIES, Completion, Descriptor, HostCommand, HostResponse,
+                             l2p_entry)
+from model.hmap_model import KEY_LOADED, KEY_ROTATING, entry_mac, key_words, split_entry
 from model.nand_model import NandModel, Timing
-from model.slots import HostSlotAllocator, SlotStore, data_signature, describe
+from model.slots import ZERO, HostSlotAllocator, SlotStore, data_signature, describe
 
 from . import probes
 
 CLOCK_PERIOD_PS = 2778
 STATUS_GC_ACTIVE = 1 << 3
+STATUS_KEY_SHIFT = 5
+STATUS_KEY_MASK = 0x3 << STATUS_KEY_SHIFT
+STATUS_EXHAUSTED = 1 << 7
+CTRL_ROTATE = 1 << 0
+ROTATION_LIMIT = 20_000
 GC_SETTLE_LIMIT = 2_000_000
 
 REGISTER_NAMES = {"gc_start": REG_GC_START, "gc_stop": REG_GC_STOP,
@@ -168,9 +178,16 @@ class CflEnv:
         self.intake_seen = False
         self.intake_cycle = None
         self.first_command = None
+        self.rsp_offered = None
+        self.exports = deque()
+        self.export_beats = 0
+        self.export_log = []
+        self.relocations_seen = 0
 
         self._handles()
         self._streams()
+        self.model.oob_check = self._hmread_oob_ok
+        self.nand.on_final.append(self._relocated)
 
     # Set-up
 
@@ -198,13 +215,11 @@ class CflEnv:
         dut = self.dut
         clock = self.h["i_clk"]
         mout_bus = StreamPorts(dut, "mout", ["tvalid", "tdata", "tlast", "tdest"], ["tready"])
-        exp_bus = StreamPorts(dut, "exp", ["tvalid", "tdata", "tlast"], ["tready"])
         min_bus = StreamPorts(dut, "min", ["tready"], ["tvalid", "tdata", "tlast", "tid"])
         # Take whole 128-bit beats, so each beat is one signal access
         self.mout = AxiStreamSink(mout_bus, clock, byte_size=128)
-        self.exp = AxiStreamSink(exp_bus, clock, byte_size=128)
         self.min = AxiStreamSource(min_bus, clock, byte_size=128)
-        for stream in (self.mout, self.exp, self.min):
+        for stream in (self.mout, self.min):
             stream.log.setLevel(logging.WARNING)
 
     def _drive(self, name, value):
@@ -217,12 +232,12 @@ class CflEnv:
         self.log.info("seed %d, flash timing scale %g", self.seed, self.timing.scale)
         for name in ["i_cmd_valid", "i_rsp_ready", "i_fdesc_ready", "i_fcomp_valid",
                      "i_psel", "i_penable", "i_pwrite",
-                     "i_pstrb", "i_pprot", "i_paddr", "i_pwdata", "i_cmd", "i_fcomp"]:
+                     "i_pstrb", "i_pprot", "i_paddr", "i_pwdata", "i_cmd", "i_fcomp",
+                     "i_exp_tready"]:
             self._drive(name, 0)
         self._drive("i_flash_idle", 1)
         self._drive("i_rst_n", 0)
         self.mout.pause = True
-        self.exp.pause = True
         Clock(self.h["i_clk"], CLOCK_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
         cocotb.start_soon(self._engine())
         return await self.reset(reset_cycles, first=first)
@@ -261,9 +276,12 @@ class CflEnv:
         self.fdesc_offered = None
         self.held = {}
         self.mout.pause = True
-        self.exp.pause = True
+        self._drive("i_exp_tready", 0)
         self.mout.assert_reset(True)
-        self.exp.assert_reset(True)
+        self.exports.clear()
+        self.export_beats = 0
+        self.rsp_offered = None
+        self.relocations_seen = 0
 
         # Forget every command from before the reset
         for command in list(self.in_flight.values()) + list(self.queue):
@@ -297,7 +315,6 @@ class CflEnv:
 
     def _release_reset(self):
         self.mout.assert_reset(False)
-        self.exp.assert_reset(False)
         self.idle_hold_until = self.cycle + self.reset_plan["hold_idle"]
         self._drive("i_rst_n", 1)
         self.in_reset = False
@@ -562,11 +579,14 @@ class CflEnv:
         # Responses
         rsp_word = self._sample_word("o_rsp") if rsp_valid else None
         rsp_taken = bool(rsp_valid and self.driven.get("i_rsp_ready"))
+        if rsp_valid and self.rsp_offered is None:
+            self.rsp_offered = self.cycle
         if rsp_valid and rsp_word is None:
             self.fail("o_rsp is unknown while o_rsp_valid is high")
         self._stable("o_rsp", rsp_valid, rsp_word, rsp_taken)
         if rsp_taken:
             self._response(HostResponse.unpack(rsp_word))
+            self.rsp_offered = None
 
         # Descriptors
         fdesc_word = self._sample_word("o_fdesc") if fdesc_valid else None
@@ -599,8 +619,18 @@ class CflEnv:
                      bool(mout_valid and self._sample_bit("i_mout_tready")))
         while not self.mout.empty():
             self._metadata_frame(self.mout.recv_nowait())
-        if self.exp.active or not self.exp.empty():
-            self.fail("export stream beat with no export in flight")
+        exp_valid = self._sample_bit("o_exp_tvalid")
+        if exp_valid is None:
+            self.fail("o_exp_tvalid is unknown out of reset")
+        exp_beat = None
+        if exp_valid:
+            exp_beat = (self._sample_word("o_exp_tdata"), self._sample_bit("o_exp_tlast"))
+            if exp_beat[0] is None or exp_beat[1] is None:
+                self.fail("export beat with unknown bits")
+        exp_taken = bool(exp_valid and self.driven.get("i_exp_tready"))
+        self._stable("o_exp", exp_valid, exp_beat, exp_taken)
+        if exp_taken:
+            self._export_beat(*exp_beat)
 
         # Flash model and watchdogs
         self.nand.tick(self.cycle)
@@ -635,11 +665,16 @@ class CflEnv:
                                                                             command.serial)
         self.in_flight[command.cmd.tag] = command
         self.last_progress = self.cycle
+        if command.cmd.op == HOP_EXPORT and expectation.export is not None:
+            command.beats = []
+            command.last_beat = None
+            self.exports.append(command)
 
     def _response(self, response):
         command = self.in_flight.get(response.tag)
         if command is None:
             self.fail(f"response {response} for a tag with no command in flight")
+        self._check_hint(command, response)
         cmd, expectation = self.model.respond(response.tag, self.cycle, response.status)
         command.response = response
         command.answered = self.cycle
@@ -651,9 +686,8 @@ class CflEnv:
                       f"{' or '.join(STATUS_NAMES[status] for status in allowed)}")
         if cmd.op == HOP_WRITE:
             self.write_latency_max = max(self.write_latency_max, self.cycle - command.accepted)
-        if response.hint_valid:
-            self.fail(f"{command}: reload hint for subregion {response.hint_subregion} "
-                      f"with no active subregion")
+        if cmd.op == HOP_EXPORT:
+            self._export_response(command, response)
         if cmd.op in (HOP_READ, HOP_HMREAD) and expectation.reads is not None:
             for index, expected in enumerate(expectation.reads):
                 if expected is None:
@@ -676,7 +710,7 @@ class CflEnv:
                           f"first {describe(missing[0])}, acknowledged at cycle "
                           f"{self.model.unflushed.get(missing[0])}, flash history "
                           f"{self.nand.history_of(missing[0])}")
-            self.model.flushed(expectation.durable)
+            self.model.flushed(expectation.durable, self.cycle)
 
         # Return read slots now, write slots once programmed
         if command.slot_units and (cmd.op != HOP_WRITE or response.status != ST_OK):
@@ -686,6 +720,198 @@ class CflEnv:
         self.tag_free_cycle[response.tag] = self.cycle
         command.done.set()
         self.freed.set()
+
+    # Host-held map
+
+    def _check_hint(self, command, response):
+        hmap = self.model.hmap
+        if hmap is None:
+            if response.hint_valid:
+                self.fail(f"{command}: reload hint for subregion {response.hint_subregion} "
+                          f"without the host-held map")
+            return
+        offered = self.rsp_offered if self.rsp_offered is not None else self.cycle
+        error = hmap.response_hint(response.hint_valid, response.hint_subregion, offered)
+        if error:
+            self.fail(f"{command}: {error}")
+        if response.hint_valid:
+            self.log.info("cycle %d: reload hint for subregion %d on the response of %s",
+                          self.cycle, response.hint_subregion, command)
+
+    def _allowed_l2p(self, lba, export, word):
+        """Whether an exported L2P entry can hold at the time the export read it.
+
+        The read falls between the export's acceptance and now, so the entry may show
+        the newest write or unmap answered before the acceptance or any later one
+        accepted since. A written unit shows as BUFFERED until a FLUSH answered before
+        the acceptance covered it, and as MAPPED at any place it was programmed.
+        """
+        accepted = export["accepted"]
+        records = self.model.history.get(lba, [])
+        start = 0
+        for index, record in enumerate(records):
+            if record[2] is not None and record[2] < accepted:
+                start = index + 1
+        contents = [records[start - 1][0] if start else None]
+        contents += [record[0] for record in records[start:] if record[1] <= self.cycle]
+        entry = L2P.unpack(word)
+        for content in contents:
+            if content is None or content == ZERO:
+                if word == l2p_entry(L2P_UNMAPPED):
+                    return True
+                continue
+            flushed = self.model.flushed_at.get(content)
+            if entry["kind"] == L2P_BUFFERED and entry["value"] < WB_ENTRIES and \
+                    (flushed is None or flushed >= accepted):
+                return True
+            if entry["kind"] == L2P_MAPPED and entry["reserved"] == 0:
+                ppa = PPA.unpack(entry["value"])
+                place = (ppa["die"], ppa["plane"], ppa["sb"], ppa["page"], ppa["unit"])
+                if any(event[1] == "programmed" and tuple(event[2:]) == place
+                       for event in self.nand.history_of(content)):
+                    return True
+        return lba in self.model.lost and word == l2p_entry(L2P_LOST)
+
+    def _export_beat(self, word, last):
+        if not self.exports:
+            self.fail("export stream beat with no export in flight")
+        command = self.exports[0]
+        export = command.expectation.export
+        index = len(command.beats)
+        lba = export["subregion"] * SUBREGION_LBAS + index
+        entry = split_entry(word)
+        where = f"{command}: export beat {index + 1} (LBA {lba})"
+        self.export_beats += 1
+        if entry["epoch"] != export["epoch"] or entry["generation"] != export["generation"]:
+            self.fail(f"{where} carries epoch {entry['epoch']} generation "
+                      f"{entry['generation']}, expected {export['epoch']} and "
+                      f"{export['generation']}")
+        mac = entry_mac(export["key"], export["nonce"], lba, entry["epoch"],
+                        entry["generation"], entry["l2p"])
+        if entry["mac"] != mac:
+            self.fail(f"{where} MAC {entry['mac']:#018x}, expected {mac:#018x}")
+        if not self._allowed_l2p(lba, export, entry["l2p"]):
+            self.fail(f"{where} L2P entry {entry['l2p']:#010x} ({L2P.unpack(entry['l2p'])}), "
+                      f"but the LBA holds {describe(self.model.expected_read(lba))}, flash "
+                      f"history {self.nand.history_of(self.model.expected_read(lba))}")
+        command.beats.append(word)
+        if index == SUBREGION_LBAS - 1 and not last:
+            self.fail(f"{where} is the last entry but has no tlast")
+        if last:
+            if index < SUBREGION_LBAS - 1 and \
+                    ST_ROTATE_KEY not in command.expectation.alternatives:
+                self.fail(f"{where} has tlast with no key rotation to end the export")
+            command.last_beat = self.cycle
+            self.exports.popleft()
+            self.export_log.append((command, len(command.beats), self.cycle))
+
+    def _export_response(self, command, response):
+        if command.expectation.export is None:
+            if getattr(command, "beats", None):
+                self.fail(f"{command}: answered {STATUS_NAMES[response.status]} after beats")
+            return
+        beats = len(command.beats)
+        if response.status == ST_OK and (beats != SUBREGION_LBAS or command.last_beat is None):
+            self.fail(f"{command}: answered OK after {beats} beats")
+        if beats and command.last_beat is None:
+            self.fail(f"{command}: answered {STATUS_NAMES[response.status]} after {beats} "
+                      f"beats without tlast")
+        if command.last_beat is not None and command.last_beat >= self.cycle:
+            self.fail(f"{command}: response in the cycle of its last beat")
+        if not beats and command in self.exports:
+            self.exports.remove(command)
+        self.log.info("cycle %d: %s answered %s after %d beats", self.cycle, command,
+                      STATUS_NAMES[response.status], beats)
+
+    def _hmread_oob_ok(self, ppa_word, lba):
+        """Whether a read at the PPA returns DATA of the LBA or fails, by the flash model."""
+        ppa = PPA.unpack(ppa_word)
+        place = (ppa["die"], ppa["plane"], ppa["sb"], ppa["page"], ppa["unit"])
+        if place in self.nand.fail_read_units:
+            return True
+        record = self.nand.unit_at(*place[:3], ppa["page"], ppa["unit"])
+        if record is None or place in self.nand.corrupt_read_units:
+            return False
+        return record.oob.kind == OOB_DATA and record.oob.lba == lba
+
+    def _relocated(self, op):
+        relocations = self.nand.relocations
+        while self.relocations_seen < len(relocations):
+            content = relocations[self.relocations_seen][0]
+            self.relocations_seen += 1
+            if content and content[0] == "D":
+                lba = content[1]
+                self.model.gc_move(lba, self.model.data.get(lba) == content)
+
+    async def hmread(self, lba, entry, note=""):
+        """Queue one HMREAD with an entry."""
+        return await self.submit(HOP_HMREAD, lba, 1, entry=entry, note=note)
+
+    async def set_hint_threshold(self, value):
+        await self.write_register(REG_HINT_THRESHOLD, value)
+        if self.model.hmap is not None:
+            self.model.hmap.threshold = value
+        self.log.info("register HINT_THRESHOLD = %d", value)
+
+    async def load_key(self, key, nonce, wait=True):
+        """Stage a key and nonce and rotate to them. Returns the rotation's model ID.
+
+        With wait the call returns once STATUS shows the key loaded, and checks EPOCH and
+        GENERATION. Otherwise end_rotation must be awaited.
+        """
+        for index, word in enumerate(key_words(key)):
+            await self.write_register(REG_KEY0 + 4 * index, word)
+        await self.write_register(REG_KEY_NONCE, nonce)
+        await self.write_register(REG_CTRL, CTRL_ROTATE)
+        number = self.model.rotate(key, nonce)
+        self.rotation_start = self.cycle
+        self.log.info("cycle %d: key rotation to nonce %#010x, epoch %d", self.cycle, nonce,
+                      self.model.hmap.current.epoch)
+        if wait:
+            await self.end_rotation(number)
+        return number
+
+    async def end_rotation(self, number):
+        start = self.cycle
+        while True:
+            status = await self.read_register(REG_STATUS)
+            state = (status & STATUS_KEY_MASK) >> STATUS_KEY_SHIFT
+            if state == KEY_LOADED:
+                break
+            if state != KEY_ROTATING:
+                self.fail(f"STATUS key state {state} during a rotation")
+            if self.cycle - start > ROTATION_LIMIT:
+                self.fail(f"key rotation not done after {ROTATION_LIMIT} cycles")
+        self.model.rotation_done(number)
+        self.log.info("cycle %d: key loaded %d cycles after the rotation was polled",
+                      self.cycle, self.cycle - start)
+        await self.check_key_registers()
+
+    async def check_key_registers(self):
+        """EPOCH, GENERATION and the key bits of STATUS against the model."""
+        hmap = self.model.hmap
+        if hmap is None:
+            return
+        state = hmap.current
+        status = await self.read_register(REG_STATUS)
+        epoch = await self.read_register(REG_EPOCH)
+        generation = await self.read_register(REG_GENERATION)
+        key_state = (status & STATUS_KEY_MASK) >> STATUS_KEY_SHIFT
+        exhausted = bool(status & STATUS_EXHAUSTED)
+        problems = []
+        if key_state != hmap.key_state():
+            problems.append(f"key state {key_state}, expected {hmap.key_state()}")
+        if exhausted != state.exhausted:
+            problems.append(f"generation exhausted bit {int(exhausted)}, expected "
+                            f"{int(state.exhausted)}")
+        if epoch != state.epoch:
+            problems.append(f"EPOCH {epoch}, expected {state.epoch}")
+
+        # The specification gives no next generation once the counter is exhausted
+        if not state.exhausted and generation != state.next_generation:
+            problems.append(f"GENERATION {generation}, expected {state.next_generation}")
+        if problems:
+            self.fail("key registers: " + "; ".join(problems))
 
     def _metadata_frame(self, frame):
         dest = frame.tdest
@@ -728,7 +954,7 @@ class CflEnv:
         self._drive("i_fdesc_ready",
                     int(not self.hold_fdesc and rng.random() < backpressure.fdesc))
         self.mout.pause = rng.random() >= backpressure.mout
-        self.exp.pause = rng.random() >= backpressure.exp
+        self._drive("i_exp_tready", int(rng.random() < backpressure.exp))
 
         # Flash side
         if self.fcomp_driving is None and not self.nand.paused:
@@ -895,6 +1121,7 @@ class CflEnv:
         else:
             high += written
         expected["GC_VICTIMS"] = (low, max(low, high))
+        expected.update(self.model.fallback_bounds())
         expected.update(self.counter_overrides)
         return expected
 
@@ -928,6 +1155,9 @@ class CflEnv:
         if pairs != copies:
             mismatches.append(f"GC_RELOCATIONS + GC_CAS_FAILS is {pairs}, but {copies} "
                               f"relocated units were programmed")
+        if not self.model.fallbacks_feasible(seen_values):
+            mismatches.append("the fallback counters fit no choice of outcome for the "
+                              f"{len(self.model.hm_reads)} HMREADs")
         if mismatches:
             self.fail("counter mismatch: " + "; ".join(mismatches))
         return seen_values
@@ -949,6 +1179,10 @@ class CflEnv:
         """
         status = await self.read_register(REG_STATUS)
         expected = 0x3 | self.expect_status_bits
+        if self.model.hmap is not None:
+            expected |= self.model.hmap.key_state() << STATUS_KEY_SHIFT
+            if self.model.hmap.current.exhausted:
+                expected |= STATUS_EXHAUSTED
         if status & ~0x8 != expected:
             self.fail(f"STATUS is {status:#x}, expected {expected:#x} (GC active free)")
         free, retired = await self.read_pool()
@@ -999,6 +1233,12 @@ class CflEnv:
                       "numbers without a gap", summaries, programs)
         await self.check_counters()
         await self.check_status()
+        await self.check_key_registers()
+        if self.model.hmap is not None and self.model.hmap.undelivered():
+            self.fail(f"reload hints for subregions {self.model.hmap.undelivered()} never "
+                      f"left on a response")
+        if self.exports:
+            self.fail(f"{len(self.exports)} exports still in flight at the end")
         await self.configure(**thresholds)
         self.log.info("cycle %d: %d commands, %d descriptors, %d map writebacks streamed",
                       self.cycle, self.responses, self.descriptor_count, self.writeback_frames)
@@ -1045,6 +1285,7 @@ class CflEnv:
             await self.quiesce()
             if not await self.read_register(REG_STATUS) & STATUS_GC_ACTIVE:
                 await self.quiesce()
+                self.model.gc_settled(self.cycle)
                 return thresholds
             if self.cycle - start > GC_SETTLE_LIMIT:
                 self.fail(f"GC still active {GC_SETTLE_LIMIT} cycles after it was told to stop")
