@@ -887,6 +887,33 @@ class CflEnv:
                       self.cycle, self.cycle - start)
         await self.check_key_registers()
 
+    async def export(self, lba, wait=True, note=""):
+        """EXPORT the subregion of the LBA. Waits for the response unless wait is False."""
+        command = await self.submit(HOP_EXPORT, lba, note=note)
+        if wait:
+            await command.wait()
+            self.check()
+        return command
+
+    def exported_entries(self, command):
+        """{LBA: entry} of an export's beats."""
+        base = command.expectation.export["subregion"] * SUBREGION_LBAS
+        return {base + index: word for index, word in enumerate(command.beats)}
+
+    async def check_fallbacks(self):
+        """Read the fallback counters and check them against every HMREAD so far."""
+        seen = {name: await self.read_counter(COUNTER_INDEX[name])
+                for name in COUNTERS if name.startswith("FALLBACK_")}
+        if not self.model.fallbacks_feasible(seen):
+            bounds = self.model.fallback_bounds()
+            self.fail("fallback counters " + ", ".join(
+                f"{name[9:]} {value} (expected {bounds[name][0]} to {bounds[name][1]})"
+                for name, value in seen.items()) + " fit no choice of outcomes")
+        self.log.info("cycle %d: fallback counters %s after %d HMREADs", self.cycle,
+                      {name[9:]: value for name, value in seen.items()},
+                      len(self.model.hm_reads))
+        return seen
+
     async def check_key_registers(self):
         """EPOCH, GENERATION and the key bits of STATUS against the model."""
         hmap = self.model.hmap
