@@ -169,11 +169,12 @@ top      ``dv/tests/test_*.py`` except  ``cfl_top`` ``test``
          ``test_map4_*``
 map      ``dv/map_tb/test_map*.py``     ``cfl_map`` ``test``
 map4     ``dv/tests/test_map4_*.py``    ``cfl_top`` ``map4``
+nohm     ``dv/tests/test_nohm_*.py``    ``cfl_top`` ``no_host_map``
 ======== ============================== =========== =============
 
 ``make test`` leaves out ``test_map4_gc`` and ``test_map4_failures``
 (``OUTSIDE_TEST``), whose GC cases take over an hour together, so CI does
-not run them. ``make test-top``, ``make test-map`` and ``make test-map4``
+not run them. ``make test-top``, ``make test-map``, ``make test-map4`` and ``make test-nohm``
 run one whole bench, and ``make test_gc_race`` runs one module. ``TESTCASE`` picks cases within a
 module. Every module runs on both simulators, except ``test_gc_*``,
 ``test_map4_*`` and ``test_write_target``, which run on the first simulator
@@ -467,6 +468,129 @@ the pad units by reason. It stops early once the write amplification passes
 there. It decides nothing. The README and the known-issues list give its
 current figures.
 
+Host-held map
+-------------
+
+The host-held map tests run on the top bench with a key loaded through APB,
+except where a case checks the state without one. A second model,
+``dv/model/hmap_model.py``, follows the key, the epoch, the generation
+counter, the 64 slots and their dirty bits in command order, and the
+transaction model asks it for the outcome of every HMREAD. Expected MACs
+come from the ``cryptography`` package's HMAC, and the model's own unit test
+compares them with the standard library's.
+
+The testbench drives ``i_exp_tready`` itself, at the test's ready share, and
+checks every export beat as it is taken: its epoch and generation are those
+the model gave the export, its MAC verifies over the LBA of its position,
+and its L2P entry is one the LBA can hold at the time of the read. That is
+UNMAPPED for an LBA without data, MAPPED with a place where the NAND model
+saw the LBA's data programmed, or BUFFERED while no FLUSH answered before
+the export covered the write. The entry of the newest WRITE or UNMAP
+answered before the export's acceptance and of any accepted since are
+allowed. ``tlast`` must be on beat 4,096, or on the last beat of an export
+that a key rotation ended, and the response must follow the last beat.
+
+An EXPORT, a DEACTIVATE or a key rotation takes effect at some point between
+its acceptance (or the ``CTRL.ROTATE`` write) and its end, so the model keeps
+the state before each one that has not ended, and an HMREAD may see any
+state from its acceptance to its response. A dirty bit whose set may land
+before or after a clear of its slot, or a GC move whose CAS the ports do not
+show, is open until it is settled. The outcome of an HMREAD is therefore a
+set: PASS or one fallback reason, and OOB where the NAND model holds no DATA
+of the LBA at the entry's PPA. The port does not show the reason, so the
+testbench checks the six fallback counters together. They must fit some
+choice of one outcome for each HMREAD, which it checks by Hall's condition
+over every set of outcomes. Directed cases read the counters after each
+step, and every case where the model leaves one outcome is exact.
+
+Every response's hint is checked against the model. A hint must belong to a
+slot whose dirty count can have passed ``HINT_THRESHOLD`` since its last
+clear, only once per crossing, and not ahead of a hint of a lower slot that
+was already due. A hint is due once the responses of the commands that set
+enough bits have been accepted, and the next response offered after that
+must carry it or a hint of a lower slot. A hint whose slot is cleared or
+freed may leave until the clearing command ends, and never after. At the end
+of every test no due hint may be left, and ``STATUS``, ``EPOCH`` and
+``GENERATION`` must match the model.
+
+==================================================== ================================================== ========================= ==========================
+Test                                                 Covers                                             Specification section     Finding or required case
+==================================================== ================================================== ========================= ==========================
+``test_hmap_basic.hmap_basic``                       EXPORT before the first key load answers           Host-held map, Registers
+                                                     ROTATE_KEY, then a key load, an export of a
+                                                     written subregion, HMREADs of every mapped entry
+                                                     (PASS), of unmapped ones (TYPE), with a wrong LBA
+                                                     or a flipped bit (TAG), after writes (DIRTY) and
+                                                     after DEACTIVATE (SUBREGION), ready share 50%
+``test_hmap_fallback.hmap_fallback_reasons``         One HMREAD for each reason with the counters read  Host-held map, Reads      S3
+                                                     after each: no key, a bad MAC, an old epoch (TAG),
+                                                     WRITE LBA 0, FLUSH, UNMAP and EXPORT (TYPE,
+                                                     zeros), a BUFFERED entry, a freed slot, an older
+                                                     generation and a subregion never exported, a write
+                                                     and an unmap after the export, an entry the
+                                                     testbench signs with the PPA of another LBA and a
+                                                     unit whose OOB comes back wrong (OOB, then
+                                                     INTEGRITY), and a failing read (MEDIA_ERROR, no
+                                                     fallback)
+``test_hmap_rotate.hmap_rotate_verifies_in_flight``  Four rotations, each among 32 HMREADs in flight,   Host-held map (key        Key rotation with verifies
+                                                     then HMREADs with the old entries (TAG) and a      rotation)                 in flight
+                                                     re-export at generation 1
+``test_hmap_rotate.hmap_rotate_during_export``       Rotations after 1, 300 and 2,000 beats of an       Host-held map (key        R5
+                                                     export with a ready share of 20%: the export ends  rotation)
+                                                     with ROTATE_KEY and ``tlast`` on its last beat,
+                                                     every earlier entry fails the tag, a re-export
+                                                     takes generation 1 under the new epoch
+``test_hmap_unmap.hmap_unmap_subregion``             UNMAP of all 4,096 LBAs of an exported subregion   Host-held map, Unmap      Unmap of a whole active
+                                                     with ``HINT_THRESHOLD`` 1,000: exactly one hint,                             subregion
+                                                     old entries DIRTY and zeros, a re-export of
+                                                     UNMAPPED entries (TYPE), and a second hint after
+                                                     the count restarts
+``test_hmap_unmap.hmap_hint_dropped_by_export``      A crossing while the response port is held,        Host-held map
+                                                     followed by an export of the subregion that may
+                                                     drop the hint
+``test_hmap_race.hmap_race_export``                  24 rounds of HMREADs with entries made stale by    Host-held map             R1
+                                                     writes, and fresh ones, around an export of the
+                                                     same subregion. No read returns stale data
+``test_hmap_race.hmap_race_deactivate_reuse``        24 rounds of stale and fresh HMREADs around a      Host-held map             R1
+                                                     DEACTIVATE, an export of another subregion into
+                                                     the freed slot and a re-export
+``test_hmap_gc.hmap_gc_move``                        Cold data of one subregion exported with GC idle,  Host-held map, Garbage    An entry exported before a
+                                                     then GC started early moves it while HMREADs of it collection and pacing     GC move
+                                                     run. After GC stops, moved entries fall back DIRTY
+                                                     and the others pass, and every read is right
+``test_hmap_slots.hmap_slot_order``                  EXPORT takes the subregion's own slot or the       Host-held map
+                                                     lowest free one, seen in the order of two hints
+                                                     raised by one WRITE across a subregion boundary
+``test_hmap_slots.hmap_generation_exhausted``        The next generation set to 65,534 through the      Host-held map, Registers
+                                                     simulator, two exports, ``STATUS`` bit 7,
+                                                     ROTATE_KEY, and a rotation that restarts the
+                                                     counter
+``test_hmap_reset.hmap_reset_mid_export``            Reset during an export, EXPORT in the first cycle  Reset, Host-held map      S6, reset, first cycle
+                                                     after the sweep (ROTATE_KEY), then the same key                              after the sweep
+                                                     under a new nonce fails every entry from before
+``test_hmap_reset.hmap_reset_mid_verify``            Three resets with HMREADs in flight, each with an  Reset, Host-held map      S6, reset, first cycle
+                                                     HMREAD in the first cycle after the sweep                                    after the sweep
+``test_hmap_targets.hmap_read_rate``                 1,088 HMREADs on all 32 tags over segments that    Host-held map             Host-mapped read target
+                                                     are not resident, zero-latency flash, no
+                                                     backpressure: the last 1,024 issue at one per 150
+                                                     cycles or faster, with no fallback and no map read
+``test_hmap_targets.hmap_export_time``               A 4,096-entry export while HMREADs arrive at one   Host-held map             Export target
+                                                     per 300 cycles, no backpressure: response within
+                                                     160,000 cycles of acceptance
+``test_nohm_host_map.nohm_plain_path``               HMREADs read like READs and count as disabled,     Reads, Host-held map
+                                                     EXPORT and DEACTIVATE answer UNSUPPORTED, no
+                                                     export beat
+``test_nohm_host_map.nohm_reset_hmread_first``       Reset with HMREADs and EXPORTs in flight, HMREAD   Reset                     Reset, first cycle after
+                                                     in the first cycle after the sweep                                           the sweep
+==================================================== ================================================== ========================= ==========================
+
+The test geometry has six subregions and the ``map4`` geometry 24, so no
+test reaches 64 active slots, and NO_SLOT is checked only by the model's
+unit test. The targets are measured with every ready high, because they
+state what the block sustains. At the test geometry 24 segments share 16
+cache slots, so only the segments of the subregions read are made cold,
+and the read rate test fails on any map read.
+
 Map page configuration
 ----------------------
 
@@ -526,31 +650,3 @@ Test                                                Covers                      
                                                     lists four, the walk reads the fifth, and the superblock
                                                     is never erased
 =================================================== ========================================================== ========
-
-Not built
----------
-
-These cases are planned. They wait for the host-held map, which the block
-does not have yet, so no test exists for them.
-
-============================================= ======================================================== ========
-Test                                          Covers                                                   Finding
-============================================= ======================================================== ========
-Host-held map cases (planned)                 HMREAD with a loaded key, EXPORT, DEACTIVATE, reload
-                                              hints, key rotation with verifies in flight, an entry
-                                              exported before a GC move, unmap of a whole active
-                                              subregion
-``test_hmap.hmread_export_race`` (planned)    An HMREAD racing an export of its subregion, and a       R1
-                                              deactivate and slot reuse
-``test_hmap.rotate_during_export`` (planned)  Key rotation in mid-export, then a re-export of the      R5
-                                              subregion, whose generation must be new
-``test_hmap.hmread_unmapped_entry`` (planned) WRITE LBA 0, FLUSH, UNMAP and EXPORT, then an HMREAD     S3
-                                              with the signed UNMAPPED entry falls back with reason
-                                              TYPE and reads zeros
-``test_hmap.reset_stale_entry`` (planned)     An entry signed before a reset, with the same key loaded S6
-                                              after it under a new nonce, falls back with reason TAG,
-                                              and an HMREAD or EXPORT before the key load falls back
-                                              or answers ROTATE_KEY
-Host-mapped read and export targets (planned) The host-mapped read rate and the export time of the
-                                              requirements
-============================================= ======================================================== ========
