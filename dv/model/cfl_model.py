@@ -257,7 +257,12 @@ class FtlModel:
                 return Expectation(status=ST_UNSUPPORTED)
             number = self._hmap_id()
             subregion = subregion_of(cmd.lba)
-            status, index, generation, state = self.hmap.export(number, subregion)
+            in_flight = [lba for other, other_expectation in self.tags.values()
+                         if other.op in (HOP_WRITE, HOP_UNMAP) and
+                         other_expectation.hmap_id is not None
+                         for lba in range(other.lba, other.lba + other.len)
+                         if subregion_of(lba) == subregion]
+            status, index, generation, state = self.hmap.export(number, subregion, in_flight)
             expectation = Expectation(status=status, hmap_id=number)
             if status == ST_OK:
                 expectation.export = {"subregion": subregion, "slot": index,

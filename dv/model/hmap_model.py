@@ -245,12 +245,18 @@ class HostMapModel:
     def _push(self, command_id, state):
         self.states.append((command_id, state))
 
-    def export(self, command_id, subregion):
+    def export(self, command_id, subregion, in_flight=()):
+        """EXPORT of a subregion. in_flight lists LBAs whose WRITE or UNMAP is in flight."""
         state = self.current.copy()
         before = self.current.slot_of(subregion)
         status, index, generation = state.export(subregion)
         if status == ST_OK:
             self._drop_hint(before, command_id)
+
+            # Their sets may land after the clear, also where the subregion had no slot
+            for lba in in_flight:
+                if subregion_of(lba) == subregion:
+                    state.slots[index].bits[lba] = MAYBE
         self._push(command_id, state)
         return status, index, generation, state
 

@@ -299,3 +299,18 @@ def test_fallback_feasibility(seen, feasible):
     counts = {f"FALLBACK_{reason}": 0 for reason in (TAG, TYPE, SUBREGION, DIRTY, OOB, DISABLED)}
     counts.update({f"FALLBACK_{reason}": value for reason, value in seen.items()})
     assert model.fallbacks_feasible(counts) == feasible
+
+
+def test_write_in_flight_when_an_inactive_subregion_is_exported():
+    model = ftl_with_key()
+    model.oob_check = lambda ppa, lba: True
+    write(model, 0, 4096 + 5, 2, 1)
+    export = model.accept(HostCommand(HOP_EXPORT, 1, 4096, 0), 2, None)
+    model.respond(0, 3)
+    model.respond(1, 9000)
+    entry = sign(KEY, NONCE, 4096 + 5, 1, export.export["generation"], l2p_entry(L2P_MAPPED, 4))
+    command = model.accept(HostCommand(HOP_HMREAD, 2, 4096 + 5, 1, entry=entry), 9001, None)
+    assert command.hm_read.outcomes == {DIRTY, PASS}
+    entry = sign(KEY, NONCE, 4096 + 7, 1, export.export["generation"], l2p_entry(L2P_MAPPED, 4))
+    command = model.accept(HostCommand(HOP_HMREAD, 3, 4096 + 7, 1, entry=entry), 9001, None)
+    assert command.hm_read.outcomes == {PASS}
