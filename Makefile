@@ -87,7 +87,7 @@ SIMS ?= $(SIM) verilator
 
 # The long garbage-collection tests run on the first simulator only, because
 # Verilator runs them several times slower
-FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target
+FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target test_hmap_gc
 sims_of = $(if $(filter $(FIRST_SIM_ONLY),$(1)),$(firstword $(SIMS)),$(SIMS))
 SEED ?= 1
 TEST_TIMEOUT ?= 3600

@@ -177,7 +177,7 @@ nohm     ``dv/tests/test_nohm_*.py``    ``cfl_top`` ``no_host_map``
 not run them. ``make test-top``, ``make test-map``, ``make test-map4`` and ``make test-nohm``
 run one whole bench, and ``make test_gc_race`` runs one module. ``TESTCASE`` picks cases within a
 module. Every module runs on both simulators, except ``test_gc_*``,
-``test_map4_*`` and ``test_write_target``, which run on the first simulator
+``test_map4_*``, ``test_write_target`` and ``test_hmap_gc``, which run on the first simulator
 only (``FIRST_SIM_ONLY``) because Verilator runs them several times slower.
 A run takes its seed from ``SEED_<module>`` if set, else from ``SEED`` (1).
 ``test_smoke`` and ``test_reset`` run once more from each seed in
