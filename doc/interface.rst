@@ -567,8 +567,12 @@ Each slot counts its set dirty bits. A dirty-bit set that raises a slot's
 count from ``HINT_THRESHOLD`` to ``HINT_THRESHOLD`` + 1 makes a reload hint
 pending for that slot's subregion. A pending hint leaves on the next
 response that the block sends, whatever its tag, with ``hint_valid`` set and
-the subregion in ``hint_subregion``. One response carries at most one hint,
-and pending hints leave lowest slot first. A pending hint is dropped when
+the subregion in ``hint_subregion``. A response that is already offered on
+``o_rsp_valid`` when the hint becomes pending leaves without it, because a
+response does not change while it waits for ``i_rsp_ready``. One response
+carries at most one hint, and pending hints leave lowest slot first. A
+hint that is dropped while its response waits still leaves on that
+response. A pending hint is dropped when
 its slot is cleared by an export or freed. A set of a bit that is already
 set changes nothing.
 
@@ -1194,8 +1198,12 @@ signing. An export read is a plain lookup. It joins no epoch and changes no
 state.
 
 The reload hint is offered while a hint is pending (valid, subregion).
-``cfl_cmd`` attaches it to the response it sends next, and asserts the hint's
-ready in the cycle that response is accepted.
+``cfl_cmd`` attaches the hint offered in the cycle it loads a response into
+its output register, and asserts the hint's ready in the cycle that response
+is accepted, but only if the hint offered then is still the one the
+response carries. Otherwise the offered hint stays pending. No response is
+loaded in the cycle a hint is taken, so the next response sees the hint
+that ``cfl_hmap`` offers after it.
 
 ``cfl_csr`` asserts the rotate request from the ``CTRL.ROTATE`` write until
 ``cfl_hmap`` takes it, and shows the key state as rotating meanwhile. While a

@@ -189,7 +189,6 @@ module cfl_cmd
   logic                         rsp_valid_nxt;
   hrsp_t                        rsp_r;
   logic                         rsp_fire;
-  logic                         hint_attach;
 
   // Pads
   logic                         unit_pad_valid;
@@ -566,7 +565,10 @@ module cfl_cmd
   );
 
   assign rsp_fire = rsp_valid_r && i_rsp_ready;
-  assign response_load = response_any && (!rsp_valid_r || i_rsp_ready);
+
+  // Skip a load in the cycle a hint is taken, so that the next response sees the hint that
+  // the host-held map offers after it.
+  assign response_load = response_any && (!rsp_valid_r || i_rsp_ready) && !o_hint_ready;
   assign rsp_valid_nxt = response_load || (rsp_valid_r && !i_rsp_ready);
 
   always_ff @(posedge i_clk) begin
@@ -577,16 +579,13 @@ module cfl_cmd
     end
   end
 
-  // Attach a pending reload hint to the response being loaded
-  // A hint taken by the response leaving in this cycle is still offered, so it is left off.
-  assign hint_attach = i_hint_valid && !o_hint_ready;
-
+  // Attach the pending reload hint to the response being loaded
   always_ff @(posedge i_clk) begin
     if (response_load) begin
       rsp_r.tag <= response_index;
       rsp_r.status <= status_r[response_index];
-      rsp_r.hint_valid <= hint_attach;
-      rsp_r.hint_subregion <= hint_attach ? i_hint_subregion : '0;
+      rsp_r.hint_valid <= i_hint_valid;
+      rsp_r.hint_subregion <= i_hint_valid ? i_hint_subregion : '0;
     end
   end
 
