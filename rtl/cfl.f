@@ -3,8 +3,6 @@ rtl/cfl_map_pkg.sv
 rtl/cfl_hmap_pkg.sv
 rtl/cfl_ram_sp.sv
 rtl/cfl_ram_1r1w.sv
-rtl/cfl_hmap_sha.sv
-rtl/cfl_hmap_mac.sv
 rtl/cfl_cmd_arb.sv
 rtl/cfl_cmd_encode.sv
 rtl/cfl_cmd_issue.sv
@@ -57,6 +55,8 @@ rtl/cfl_gc_retireq.sv
 rtl/cfl_gc_pace.sv
 rtl/cfl_gc_select.sv
 rtl/cfl_gc.sv
+rtl/cfl_hmap_sha.sv
+rtl/cfl_hmap_mac.sv
 rtl/cfl_hmap_fifo.sv
 rtl/cfl_hmap_cam.sv
 rtl/cfl_hmap_dirty.sv
