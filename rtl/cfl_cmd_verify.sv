@@ -114,8 +114,8 @@ module cfl_cmd_verify
     logic unused_verify;
 
     // Send every HMREAD down the plain path
-    assign unused_verify = ^{i_clk, i_rst_n, i_entry_write, i_entry_tag, i_entry, i_request,
-                             i_pick_lba, i_pick_tag, i_hvr_ready, i_hvr_rsp_valid, i_hvr_rsp};
+    assign unused_verify = ^{i_entry_write, i_entry_tag, i_entry, i_request, i_pick_lba, i_pick_tag,
+                             i_hvr_ready, i_hvr_rsp_valid, i_hvr_rsp};
     assign o_picked = '0;
     assign o_pick_index = '0;
     assign o_hvr_valid = 1'b0;
