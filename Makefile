@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 test-hmap summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,7 +51,7 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map map4
+BENCHES := top map map4 hmap
 
 top_DIR := dv/tests
 top_MODULES := $(filter-out test_map4_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
@@ -74,6 +74,15 @@ map4_TOPLEVEL ?= cfl_top
 map4_DUT ?= cfl_top
 map4_SOURCES ?= $(top_SOURCES)
 map4_PARAMS ?= $(PARAMS_map4)
+
+# The host-held map alone, with behavioral MAC pipes whose latency a test can shorten
+hmap_DIR := dv/hmap_tb
+hmap_MODULES := $(sort $(basename $(notdir $(wildcard $(hmap_DIR)/test_hmap*.py))))
+hmap_TOPLEVEL ?= cfl_hmap
+hmap_DUT ?= cfl_hmap
+hmap_SOURCES ?= $(filter-out rtl/cfl_hmap_mac.sv rtl/cfl_hmap_sha.sv,$(shell cat $(FILELIST))) \
+  $(MACRO_FILES) $(hmap_DIR)/cfl_hmap_mac.sv
+hmap_PARAMS ?=
 
 SIMS ?= $(SIM) verilator
 
@@ -152,6 +161,7 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-top: $(top_MODULES)
+test-hmap: $(hmap_MODULES)
 test-map: $(map_MODULES)
 test-map4: $(map4_MODULES)
 $(BENCHES:%=test-%):
