@@ -358,3 +358,41 @@ async def every_slot_busy(dut):
     command = await bench.export(64)
     expect_status(bench, command, ST_OK)
     bench.check()
+
+
+RATE_CYCLES = 200_000
+
+
+@cocotb.test(timeout_time=timeout_ns(RATE_CYCLES), timeout_unit="ns")
+async def export_rate_with_reads(dut):
+    bench = HmapBench(dut, "export_rate_with_reads", RATE_CYCLES, mac_latency=130)
+    await bench.start()
+    bench.beat_rate = 0.9
+    bench.xrd_rate = 0.9
+    await bench.load_key(KEY_ONE, NONCE_ONE)
+    bench.fill_subregion(2)
+
+    # Verify one entry per 300 cycles, the read test at half rate, while the
+    # subregion exports under the full-length MAC
+    command = bench.command(HMC_EXPORT, 9, 2)
+    requests = []
+    await bench.wait_for(lambda: command.taken is not None, "EXPORT taken")
+    while not command.done.is_set():
+        lba = 5 * SUBREGION_LBAS + len(requests)
+        entry = bench.signed_entry(lba, l2p(L2P_MAPPED, lba), 1)
+        requests.append(bench.verify(lba, entry, "read load"))
+        for _ in range(300):
+            if command.done.is_set():
+                break
+            await bench.cycles(1)
+    await answer_all(bench, requests)
+    expect_status(bench, command, ST_OK)
+    bench.check_export(command, generation=1)
+    spent = command.answered - command.taken
+    bench.log.info("export of 4,096 entries took %d cycles with %d verifies beside it", spent,
+                   len(requests))
+    for request in requests:
+        expect_reason(bench, request, HFB_SUBREGION)
+    if spent > 160_000:
+        bench.fail(f"export took {spent} cycles, the target is 160,000")
+    bench.check()
