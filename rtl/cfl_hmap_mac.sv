@@ -96,6 +96,7 @@ module cfl_hmap_mac
   logic   [    PIPES-1:0] take;
   logic   [    PIPES-1:0] inner_end;
   logic   [    PIPES-1:0] outer_end;
+  logic   [    PIPES-1:0] outer_ending;
   logic                   all_idle;
   logic                   rekey_busy;
   logic                   job_fire;
@@ -112,8 +113,8 @@ module cfl_hmap_mac
     for (int pipe = 0; pipe < PIPES; pipe++) begin
       inner_end[pipe] = (block_r[pipe] == BLOCK_INNER) && core_final[pipe];
       outer_end[pipe] = (block_r[pipe] == BLOCK_OUTER) && core_final[pipe];
-      free[pipe] = !load_r[pipe] && ((block_r[pipe] == BLOCK_NONE) ||
-                                     ((block_r[pipe] == BLOCK_OUTER) && (core_last[pipe] || core_final[pipe])));
+      outer_ending[pipe] = (block_r[pipe] == BLOCK_OUTER) && (core_last[pipe] || core_final[pipe]);
+      free[pipe] = !load_r[pipe] && ((block_r[pipe] == BLOCK_NONE) || outer_ending[pipe]);
       all_idle = all_idle && (block_r[pipe] == BLOCK_NONE);
     end
     key_inner_end = (block_r[REKEY_PIPE] == BLOCK_KEY_INNER) && core_final[REKEY_PIPE];
