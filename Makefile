@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 test-hmap summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 test-sha test-hmap summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,7 +51,7 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map map4 hmap
+BENCHES := top map map4 sha hmap
 
 top_DIR := dv/tests
 top_MODULES := $(filter-out test_map4_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
@@ -74,6 +74,13 @@ map4_TOPLEVEL ?= cfl_top
 map4_DUT ?= cfl_top
 map4_SOURCES ?= $(top_SOURCES)
 map4_PARAMS ?= $(PARAMS_map4)
+
+sha_DIR := dv/sha_tb
+sha_MODULES := $(sort $(basename $(notdir $(wildcard $(sha_DIR)/test_sha_*.py))))
+sha_TOPLEVEL ?= cfl_hmap_mac
+sha_DUT ?= cfl_hmap_mac
+sha_SOURCES ?= $(SOURCES)
+sha_PARAMS ?=
 
 # The host-held map alone, with behavioral MAC pipes whose latency a test can shorten
 hmap_DIR := dv/hmap_tb
@@ -101,7 +108,8 @@ SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-se
 # The GC cases of the 4-unit bench take over an hour together, so make test
 # leaves them out and make test-map4 runs them
 OUTSIDE_TEST ?= test_map4_gc test_map4_failures
-TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(SEED_RUNS)
+TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(sha_MODULES) \
+  $(hmap_MODULES) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
@@ -164,6 +172,7 @@ test-top: $(top_MODULES)
 test-hmap: $(hmap_MODULES)
 test-map: $(map_MODULES)
 test-map4: $(map4_MODULES)
+test-sha: $(sha_MODULES)
 $(BENCHES:%=test-%):
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$($(@:test-%=%)_MODULES))
 
