@@ -82,13 +82,16 @@ sha_DUT ?= cfl_hmap_mac
 sha_SOURCES ?= $(SOURCES)
 sha_PARAMS ?=
 
-# The host-held map alone, with behavioral MAC pipes whose latency a test can shorten
+# The host-held map alone, with behavioral MAC pipes whose latency a test can
+# shorten, or with the design's own pipes when HMAP_MAC is rtl
+HMAP_MAC ?= model
 hmap_DIR := dv/hmap_tb
 hmap_MODULES := $(sort $(basename $(notdir $(wildcard $(hmap_DIR)/test_hmap*.py))))
 hmap_TOPLEVEL ?= cfl_hmap
 hmap_DUT ?= cfl_hmap
-hmap_SOURCES ?= $(filter-out rtl/cfl_hmap_mac.sv rtl/cfl_hmap_sha.sv,$(shell cat $(FILELIST))) \
-  $(MACRO_FILES) $(hmap_DIR)/cfl_hmap_mac.sv
+hmap_SOURCES ?= $(if $(filter rtl,$(HMAP_MAC)),$(SOURCES), \
+  $(filter-out rtl/cfl_hmap_mac.sv rtl/cfl_hmap_sha.sv,$(shell cat $(FILELIST))) \
+  $(MACRO_FILES) $(hmap_DIR)/cfl_hmap_mac.sv)
 hmap_PARAMS ?=
 
 SIMS ?= $(SIM) verilator

@@ -167,7 +167,8 @@ class HmapBench:
                      "i_stage_key", "i_stage_nonce"):
             self.drive(name, 0)
         self.drive("i_hint_threshold", 1024)
-        if self.mac_latency is not None:
+        # Only the behavioral pipes take a latency
+        if self.mac_latency is not None and hasattr(self.dut.u_mac, "latency"):
             self.dut.u_mac.latency.value = self.mac_latency
         self.drive("i_rst_n", 0)
         for _ in range(4):
