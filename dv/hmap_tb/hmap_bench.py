@@ -125,8 +125,12 @@ class HmapBench:
         self.read_epoch = 0
         self.beats = []
         self.beats_total = 0
+        self.exported_entries = {}
         self.export_reads = 0
         self.uid_next = 0
+
+        # A reference model that follows the transfers, if a test keeps one
+        self.observer = None
 
         # Key as software staged it and as the unit uses it
         self.key = None
@@ -284,6 +288,8 @@ class HmapBench:
             request.reason = reason
             request.epoch = epoch
             request.done.set()
+            if self.observer:
+                self.observer.answered(request)
         self.join_epoch = None
         if self.word("o_hjoin_valid"):
             self.joins += 1
@@ -293,12 +299,16 @@ class HmapBench:
         if self.command_current and self.word("o_hmc_ready"):
             self.command_current.taken = cycle
             self.command_active.append(self.command_current)
+            if self.observer:
+                self.observer.command_taken(self.command_current)
             self.command_current = None
         if self.word("o_exp_tvalid") and self.beat_ready:
             if not self.command_active or self.command_active[0].op != HMC_EXPORT:
                 self.fail("export beat without an export")
-            self.command_active[0].beats.append(
-                (self.word("o_exp_tdata"), self.word("o_exp_tlast"), cycle))
+            export = self.command_active[0]
+            export.beats.append((self.word("o_exp_tdata"), self.word("o_exp_tlast"), cycle))
+            lba = export.subregion * SUBREGION_LBAS + len(export.beats) - 1
+            self.exported_entries.setdefault(lba, []).append(export.beats[-1][0])
             self.beats_total += 1
         if self.word("o_hmr_valid") and self.hmr_ready:
             response = self.word("o_hmr")
@@ -310,12 +320,18 @@ class HmapBench:
             if response >> 4 != command.tag:
                 self.fail(f"response tag {response >> 4}, command tag {command.tag}")
             command.done.set()
+            if self.observer:
+                self.observer.responded(command)
         if self.word("o_hint_valid") and self.hint_ready:
             self.hints.append((self.word("o_hint_subregion"), cycle))
+            if self.observer:
+                self.observer.hint(self.hints[-1][0])
 
         # Dirty-bit sets
         if self.dirty_current and self.word("o_dirty_ready"):
             self.dirty_current[1].set()
+            if self.observer:
+                self.observer.dirty_set(self.dirty_current[0])
             self.dirty_current = None
 
         # Export reads
@@ -430,3 +446,141 @@ class HmapBench:
             else:
                 kind = self.rng.choice((L2P_UNMAPPED, L2P_BUFFERED, L2P_LOST))
                 self.table[lba] = l2p(kind, 0 if kind != L2P_BUFFERED else self.rng.randrange(256))
+
+
+class SlotModel:
+    """Slots, generations and dirty bits as the specification gives them.
+
+    A command's effect is applied when the unit takes it, and until its response a
+    verify of its subregion may see the state before or after it. A verify may
+    end with the outcome of any state it was pending across.
+    """
+
+    def __init__(self, bench, threshold):
+        self.bench = bench
+        self.threshold = threshold
+        self.slot_of = {}
+        self.generation = {}
+        self.dirty = {}
+        self.next_generation = 1
+        self.exhausted = False
+        self.flux = {}
+        self.pending = []
+        self.hints_pending = set()
+        self.expected_status = {}
+        self.exports = {}
+        self.outcomes = {}
+        self.recent_dirty = deque(maxlen=64)
+
+    # Outcome of one verify in the state now, or in a subregion's state before
+    # the command in flight
+    def outcome(self, lba, word, before=False):
+        bench = self.bench
+        mac, epoch, generation, entry = unpack_entry(word)
+        if (bench.key is None or epoch != bench.epoch
+                or mac != mac_of(bench.key, bench.nonce, lba, epoch, generation, entry)):
+            return HFB_TAG
+        if entry >> 30 != L2P_MAPPED:
+            return HFB_TYPE
+        subregion = lba // SUBREGION_LBAS
+        if before and subregion in self.flux:
+            held, dirty = self.flux[subregion]
+        else:
+            held, dirty = self.generation.get(subregion), self.dirty.get(subregion, set())
+        if held != generation:
+            return HFB_SUBREGION
+        if lba % SUBREGION_LBAS in dirty:
+            return HFB_DIRTY
+        return HFB_NONE
+
+    @staticmethod
+    def _widen(allowed):
+        # A slot that changes after the subregion check passed fails the recheck
+        # at the dirty-bit read, so the reason is DIRTY
+        if HFB_SUBREGION in allowed and allowed & {HFB_NONE, HFB_DIRTY}:
+            allowed.add(HFB_DIRTY)
+
+    def verify(self, lba, word, note):
+        request = self.bench.verify(lba, word, note)
+        allowed = {self.outcome(lba, word), self.outcome(lba, word, before=True)}
+        self._widen(allowed)
+        self.pending.append((request, allowed))
+        return request
+
+    def _changed(self):
+        for request, allowed in self.pending:
+            allowed.add(self.outcome(request.lba, request.entry))
+            self._widen(allowed)
+
+    def answered(self, request):
+        for index, (pending, allowed) in enumerate(self.pending):
+            if pending is request:
+                del self.pending[index]
+                self.outcomes[request.reason] = self.outcomes.get(request.reason, 0) + 1
+                if request.reason not in allowed:
+                    self.bench.fail(f"verify of LBA {request.lba} ({request.note}) answered "
+                                    f"{REASONS[request.reason]}, model allows "
+                                    + ", ".join(REASONS[reason] for reason in sorted(allowed)))
+                return
+
+    def command_taken(self, command):
+        subregion = command.subregion
+        self.flux[subregion] = (self.generation.get(subregion),
+                                set(self.dirty.get(subregion, set())))
+        if command.op == HMC_DEACTIVATE:
+            self.expected_status[command] = ST_OK
+            slot = self.slot_of.pop(subregion, None)
+            self.generation.pop(subregion, None)
+            self.dirty.pop(subregion, None)
+            self.hints_pending.discard(slot)
+        elif self.bench.key is None or self.exhausted:
+            self.expected_status[command] = ST_ROTATE_KEY
+        else:
+            slot = self.slot_of.get(subregion)
+            if slot is None:
+                free = sorted(set(range(HM_SLOTS)) - set(self.slot_of.values()))
+                slot = free[0] if free else None
+            if slot is None:
+                self.expected_status[command] = ST_NO_SLOT
+            else:
+                self.expected_status[command] = ST_OK
+                self.slot_of[subregion] = slot
+                self.generation[subregion] = self.next_generation
+                self.exports[command] = self.next_generation
+                self.dirty[subregion] = set()
+                self.hints_pending.discard(slot)
+                self.exhausted = self.next_generation == 0xFFFF
+                self.next_generation = (self.next_generation + 1) & 0xFFFF
+        self._changed()
+
+    def responded(self, command):
+        self.flux.pop(command.subregion, None)
+        expected = self.expected_status.pop(command)
+        if command.status != expected:
+            self.bench.fail(f"command on subregion {command.subregion} answered "
+                            f"{STATUS_NAMES.get(command.status, command.status)}, model gives "
+                            f"{STATUS_NAMES[expected]}")
+        generation = self.exports.pop(command, None)
+        if generation is not None:
+            self.bench.check_export(command, generation)
+
+    def dirty_set(self, lba):
+        self.recent_dirty.append(lba)
+        subregion = lba // SUBREGION_LBAS
+        if subregion in self.flux:
+            self.bench.fail("testbench set a dirty bit of a subregion in flux")
+        if subregion not in self.generation:
+            return
+        dirty = self.dirty[subregion]
+        if lba % SUBREGION_LBAS not in dirty:
+            if len(dirty) == self.threshold:
+                self.hints_pending.add(self.slot_of[subregion])
+            dirty.add(lba % SUBREGION_LBAS)
+        self._changed()
+
+    def hint(self, subregion):
+        slot = self.slot_of.get(subregion)
+        if slot in self.hints_pending:
+            self.hints_pending.discard(slot)
+        elif subregion not in self.flux:
+            self.bench.fail(f"hint for subregion {subregion}, which has none pending")

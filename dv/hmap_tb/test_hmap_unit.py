@@ -2,9 +2,11 @@
 
 import cocotb
 
-from hmap_bench import (HFB_DIRTY, HFB_NONE, HFB_SUBREGION, HFB_TAG, HFB_TYPE, HMC_EXPORT,
+from hmap_bench import (HFB_DIRTY, HFB_NONE, HFB_SUBREGION, HFB_TAG, HFB_TYPE, HMC_DEACTIVATE,
+                        HMC_EXPORT,
                         KEY_LOADED, KEY_UNSET, L2P_MAPPED, REASONS, ST_NO_SLOT, ST_OK,
-                        ST_ROTATE_KEY, STATUS_NAMES, SUBREGION_LBAS, HmapBench, l2p, unpack_entry)
+                        ST_ROTATE_KEY, STATUS_NAMES, SUBREGION_LBAS, HmapBench, SlotModel, l2p,
+                        unpack_entry)
 from tb.traffic import timeout_ns
 
 KEY_ONE = bytes(range(32))
@@ -396,3 +398,75 @@ async def export_rate_with_reads(dut):
     if spent > 160_000:
         bench.fail(f"export took {spent} cycles, the target is 160,000")
     bench.check()
+
+
+RANDOM_CYCLES = 150_000
+RANDOM_SUBREGIONS = 6
+
+
+@cocotb.test(timeout_time=timeout_ns(RANDOM_CYCLES), timeout_unit="ns")
+async def random_traffic(dut):
+    bench = HmapBench(dut, "random_traffic", RANDOM_CYCLES, mac_latency=6)
+    await bench.start()
+    rng = bench.rng
+    threshold = 12
+    bench.drive("i_hint_threshold", threshold)
+    model = SlotModel(bench, threshold)
+    bench.observer = model
+    for subregion in range(RANDOM_SUBREGIONS):
+        bench.fill_subregion(subregion)
+    await bench.load_key(KEY_ONE, NONCE_ONE)
+
+    # Verifies, dirty-bit sets and commands at random, checked against the model
+    command = None
+    issued = 0
+    while bench.cycle < RANDOM_CYCLES - 20_000:
+        if command is None or command.done.is_set():
+            if command is not None and rng.random() < 0.5:
+                command = None
+            elif rng.random() < 0.002:
+                op = HMC_EXPORT if rng.random() < 0.75 else HMC_DEACTIVATE
+                command = bench.command(op, rng.randrange(32), rng.randrange(RANDOM_SUBREGIONS))
+        if len(model.pending) < 32 and rng.random() < 0.05:
+            model.verify(*random_verify(bench, model, rng))
+            issued += 1
+        if not bench.dirty and rng.random() < 0.02:
+            lba = rng.randrange(RANDOM_SUBREGIONS * SUBREGION_LBAS)
+            if lba // SUBREGION_LBAS not in model.flux and (
+                    command is None or command.done.is_set()
+                    or command.subregion != lba // SUBREGION_LBAS):
+                bench.set_dirty(lba)
+        await bench.cycles(1)
+
+    # Let everything finish, then every raised hint must have left
+    if command is not None:
+        await bench.wait_for(command.done.is_set, "last command")
+    await bench.wait_for(lambda: not model.pending, "last verify answers", limit=20_000)
+    await bench.wait_for(lambda: not bench.dirty and not bench.dirty_current, "last sets")
+    bench.hint_rate = 1.0
+    await bench.cycles(20)
+    if model.hints_pending:
+        bench.fail(f"hints of slots {sorted(model.hints_pending)} never left")
+    bench.log.info("%d verifies: %s; %d hints", issued,
+                   ", ".join(f"{REASONS[reason]} {count}"
+                             for reason, count in sorted(model.outcomes.items())),
+                   len(bench.hints))
+    bench.check()
+
+
+def random_verify(bench, model, rng):
+    """An exported entry, an older one, a damaged one or one never exported."""
+    subregion = rng.randrange(RANDOM_SUBREGIONS)
+    lba = subregion * SUBREGION_LBAS + rng.randrange(SUBREGION_LBAS)
+    if model.recent_dirty and rng.random() < 0.3:
+        lba = rng.choice(model.recent_dirty)
+    history = bench.exported_entries.get(lba, [])
+    choice = rng.random()
+    if history and choice < 0.6:
+        return lba, history[-1], "latest export"
+    if len(history) > 1 and choice < 0.75:
+        return lba, rng.choice(history[:-1]), "older export"
+    if history and choice < 0.85:
+        return lba, history[-1] ^ (1 << rng.randrange(128)), "damaged"
+    generation = rng.randrange(1, max(2, model.next_generation + 1))
+    return lba, bench.signed_entry(lba, bench.table[lba], generation), "software signed"
