@@ -261,6 +261,16 @@ class HmapBench:
         self._drive(cycle)
 
     def _sample(self, cycle):
+        # The end of a rotation, ahead of a command taken in its first cycle
+        busy = getattr(self, "rotate_busy", None)
+        if busy and cycle > self.rotate_taken + 1 and self.word("o_key_state") == KEY_LOADED:
+            self.key, self.nonce, done = busy
+            self.epoch = self.word("o_epoch")
+            self.rotate_busy = None
+            done.set()
+            if self.observer:
+                self.observer.rotation_done()
+
         # Verify requests and answers
         if self.verify_current and self.word("o_hvr_ready"):
             request = self.verify_current
@@ -344,12 +354,8 @@ class HmapBench:
             self.rotate_taken = cycle
             self.rotate_busy = self.rotate_current
             self.rotate_current = None
-        busy = getattr(self, "rotate_busy", None)
-        if busy and cycle > self.rotate_taken + 1 and self.word("o_key_state") == KEY_LOADED:
-            self.key, self.nonce, done = busy
-            self.epoch = self.word("o_epoch")
-            self.rotate_busy = None
-            done.set()
+            if self.observer:
+                self.observer.rotation_started()
 
     def _schedule_read(self, lba, cycle):
         # Answers of one segment keep their order; a cold segment waits for a fill
@@ -416,8 +422,9 @@ class HmapBench:
 
     # Checks
 
-    def check_export(self, command, generation, complete=True):
+    def check_export(self, command, generation, complete=True, keys=None):
         """Every beat signed under the current key, in LBA order, tlast on the last."""
+        key, nonce, key_epoch = keys or (self.key, self.nonce, self.epoch)
         base = command.subregion * SUBREGION_LBAS
         if complete and len(command.beats) != SUBREGION_LBAS:
             self.fail(f"export of {command.subregion} sent {len(command.beats)} beats")
@@ -427,10 +434,10 @@ class HmapBench:
             expect_entry = self.table.get(lba, 0)
             if entry != expect_entry:
                 self.fail(f"beat {index} carries L2P {entry:#x}, table holds {expect_entry:#x}")
-            if epoch != self.epoch or beat_generation != generation:
+            if epoch != key_epoch or beat_generation != generation:
                 self.fail(f"beat {index} has epoch {epoch} generation {beat_generation}, "
-                          f"expected {self.epoch} and {generation}")
-            expect_mac = mac_of(self.key, self.nonce, lba, epoch, generation, entry)
+                          f"expected {key_epoch} and {generation}")
+            expect_mac = mac_of(key, nonce, lba, epoch, generation, entry)
             if mac != expect_mac:
                 self.fail(f"beat {index} MAC {mac:#018x}, expected {expect_mac:#018x}")
             if bool(last) != (index == len(command.beats) - 1):
@@ -471,6 +478,7 @@ class SlotModel:
         self.exports = {}
         self.outcomes = {}
         self.recent_dirty = deque(maxlen=64)
+        self.cut = set()
 
     # Outcome of one verify in the state now, or in a subregion's state before
     # the command in flight
@@ -523,7 +531,20 @@ class SlotModel:
                                     + ", ".join(REASONS[reason] for reason in sorted(allowed)))
                 return
 
+    def rotation_started(self):
+        self.cut.update(self.expected_status)
+
+    def rotation_done(self):
+        self.slot_of.clear()
+        self.generation.clear()
+        self.dirty.clear()
+        self.hints_pending.clear()
+        self.next_generation = 1
+        self.exhausted = False
+        self._changed()
+
     def command_taken(self, command):
+        command.keys = (self.bench.key, self.bench.nonce, self.bench.epoch)
         subregion = command.subregion
         self.flux[subregion] = (self.generation.get(subregion),
                                 set(self.dirty.get(subregion, set())))
@@ -556,13 +577,23 @@ class SlotModel:
     def responded(self, command):
         self.flux.pop(command.subregion, None)
         expected = self.expected_status.pop(command)
-        if command.status != expected:
+        allowed = {expected}
+        if command in self.cut:
+            self.cut.discard(command)
+            if command.op == HMC_EXPORT:
+                allowed.add(ST_ROTATE_KEY)
+        if command.status not in allowed:
             self.bench.fail(f"command on subregion {command.subregion} answered "
                             f"{STATUS_NAMES.get(command.status, command.status)}, model gives "
                             f"{STATUS_NAMES[expected]}")
         generation = self.exports.pop(command, None)
         if generation is not None:
-            self.bench.check_export(command, generation)
+            self.bench.check_export(command, generation, complete=command.status == ST_OK,
+                                    keys=command.keys)
+            if command.beats and not command.beats[-1][1]:
+                self.bench.fail("export ended without tlast")
+        elif command.beats:
+            self.bench.fail(f"{STATUS_NAMES[command.status]} export sent beats")
 
     def dirty_set(self, lba):
         self.recent_dirty.append(lba)

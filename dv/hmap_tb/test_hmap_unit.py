@@ -420,16 +420,24 @@ async def random_traffic(dut):
     # Verifies, dirty-bit sets and commands at random, checked against the model
     command = None
     issued = 0
+    rotations = 0
     while bench.cycle < RANDOM_CYCLES - 20_000:
         if command is None or command.done.is_set():
             if command is not None and rng.random() < 0.5:
                 command = None
             elif rng.random() < 0.002:
                 op = HMC_EXPORT if rng.random() < 0.75 else HMC_DEACTIVATE
-                command = bench.command(op, rng.randrange(32), rng.randrange(RANDOM_SUBREGIONS))
+                subregion = rng.randrange(RANDOM_SUBREGIONS)
+                waiting = list(bench.dirty) + ([bench.dirty_current] if bench.dirty_current else [])
+                if all(lba // SUBREGION_LBAS != subregion for lba, _ in waiting):
+                    command = bench.command(op, rng.randrange(32), subregion)
         if len(model.pending) < 32 and rng.random() < 0.05:
             model.verify(*random_verify(bench, model, rng))
             issued += 1
+        if not bench.rotates and rng.random() < 0.0001:
+            key = bytes(rng.randrange(256) for _ in range(32))
+            bench.rotate(key, rng.randrange(1 << 32))
+            rotations += 1
         if not bench.dirty and rng.random() < 0.02:
             lba = rng.randrange(RANDOM_SUBREGIONS * SUBREGION_LBAS)
             if lba // SUBREGION_LBAS not in model.flux and (
@@ -443,14 +451,16 @@ async def random_traffic(dut):
         await bench.wait_for(command.done.is_set, "last command")
     await bench.wait_for(lambda: not model.pending, "last verify answers", limit=20_000)
     await bench.wait_for(lambda: not bench.dirty and not bench.dirty_current, "last sets")
+    await bench.wait_for(lambda: not (bench.rotates or bench.rotate_current
+                                      or getattr(bench, "rotate_busy", None)), "last rotation")
     bench.hint_rate = 1.0
     await bench.cycles(20)
     if model.hints_pending:
         bench.fail(f"hints of slots {sorted(model.hints_pending)} never left")
-    bench.log.info("%d verifies: %s; %d hints", issued,
+    bench.log.info("%d verifies: %s; %d hints, %d rotations", issued,
                    ", ".join(f"{REASONS[reason]} {count}"
                              for reason, count in sorted(model.outcomes.items())),
-                   len(bench.hints))
+                   len(bench.hints), rotations)
     bench.check()
 
 
