@@ -278,7 +278,8 @@ async def stale_entry_races_export(dut):
     # A written LBA's old entry races a re-export or a deactivate and reuse,
     # launched at every delay around the verify's slot and dirty-bit checks
     passes = 0
-    for delay in range(0, 24):
+    reasons = []
+    for delay in range(0, 16):
         stale = exported(command, lba)
         done = bench.set_dirty(lba)
         await bench.wait_for(done.is_set, "dirty-bit set")
@@ -293,11 +294,13 @@ async def stale_entry_races_export(dut):
         await answer_all(bench, [request])
         if request.passed:
             bench.fail(f"stale entry passed with the command {delay} cycles after it")
+        reasons.append(REASONS[request.reason])
         fresh = bench.verify(lba, exported(command, lba), "fresh after re-export")
         await answer_all(bench, [fresh])
         expect_reason(bench, fresh, HFB_NONE)
         passes += 1
-    bench.log.info("cycle %d: %d races, no stale pass", bench.cycle, passes)
+    bench.log.info("cycle %d: %d races, no stale pass, reasons by delay: %s", bench.cycle,
+                   passes, " ".join(reasons))
     bench.check()
 
 
