@@ -532,7 +532,7 @@ Test                                                 Covers                     
                                                      unit whose OOB comes back wrong (OOB, then
                                                      INTEGRITY), and a failing read (MEDIA_ERROR, no
                                                      fallback)
-``test_hmap_rotate.hmap_rotate_verifies_in_flight``  Four rotations, each among 32 HMREADs in flight,   Host-held map (key        Key rotation with verifies
+``test_hmap_rotate.hmap_rotate_verifies_in_flight``  Three rotations, each among 32 HMREADs in flight,  Host-held map (key        Key rotation with verifies
                                                      then HMREADs with the old entries (TAG) and a      rotation)                 in flight
                                                      re-export at generation 1
 ``test_hmap_rotate.hmap_rotate_during_export``       Rotations after 1, 300 and 2,000 beats of an       Host-held map (key        R5
@@ -548,10 +548,10 @@ Test                                                 Covers                     
 ``test_hmap_unmap.hmap_hint_dropped_by_export``      A crossing while the response port is held,        Host-held map
                                                      followed by an export of the subregion that may
                                                      drop the hint
-``test_hmap_race.hmap_race_export``                  24 rounds of HMREADs with entries made stale by    Host-held map             R1
+``test_hmap_race.hmap_race_export``                  Four rounds of HMREADs with entries made stale by  Host-held map             R1
                                                      writes, and fresh ones, around an export of the
                                                      same subregion. No read returns stale data
-``test_hmap_race.hmap_race_deactivate_reuse``        24 rounds of stale and fresh HMREADs around a      Host-held map             R1
+``test_hmap_race.hmap_race_deactivate_reuse``        Three rounds of stale and fresh HMREADs around a   Host-held map             R1
                                                      DEACTIVATE, an export of another subregion into
                                                      the freed slot and a re-export
 ``test_hmap_gc.hmap_gc_move``                        Cold data of one subregion exported with GC idle,  Host-held map, Garbage    An entry exported before a

@@ -181,6 +181,7 @@ class CflEnv:
         self.rsp_offered = None
         self.exports = deque()
         self.export_beats = 0
+        self.export_beat_cycle = None
         self.export_log = []
         self.relocations_seen = 0
 
@@ -782,6 +783,8 @@ class CflEnv:
         entry = split_entry(word)
         where = f"{command}: export beat {index + 1} (LBA {lba})"
         self.export_beats += 1
+        self.export_beat_cycle = self.cycle
+        self.last_progress = self.cycle
         if entry["epoch"] != export["epoch"] or entry["generation"] != export["generation"]:
             self.fail(f"{where} carries epoch {entry['epoch']} generation "
                       f"{entry['generation']}, expected {export['epoch']} and "
@@ -1298,6 +1301,11 @@ class CflEnv:
                           retired, values, self.nand.outstanding(), len(self.nand.outbox),
                           head_text, self._sample_bit("o_min_tready"),
                           self._sample_bit("o_fcomp_ready"), self.nand.counts)
+            if self.exports:
+                self.log.info("export %s has %d beats, the last at cycle %s, o_exp_tvalid %s, "
+                              "%d export beats since reset", self.exports[0],
+                              len(self.exports[0].beats), self.export_beat_cycle,
+                              self._sample_bit("o_exp_tvalid"), self.export_beats)
         except Exception as error:
             self.log.info("no diagnosis: %s", error)
         self.diagnosed.set()

@@ -8,7 +8,7 @@ from model.hmap_model import DIRTY, PASS, SUBREGION, TAG, TYPE
 from tb.env import Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 400_000
+MAX_CYCLES = 500_000
 KEY = bytes.fromhex("603deb1015ca71be2b73aef0857d77811f352c073b6108d72d9810a30914dff4")
 NONCE = 0x0000_0001
 

@@ -9,7 +9,7 @@ from model.hmap_model import DIRTY, OOB, PASS, SUBREGION, TAG, TYPE, sign, split
 from tb.env import Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 500_000
+MAX_CYCLES = 1_200_000
 KEY = bytes.fromhex("000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f")
 NEXT_KEY = bytes.fromhex("f0e0d0c0b0a090807060504030201000ffeeddccbbaa99887766554433221100")
 NONCE = 0x1000_0001

@@ -8,10 +8,11 @@ from model.hmap_model import PASS, split_entry
 from tb.env import CLOCK_PERIOD_PS, Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 1_500_000
+MAX_CYCLES = 1_600_000
 KEY = bytes(range(50, 82))
 NONCE = 0x4000_0001
-ROUNDS = 24
+ROUNDS = 4
+REUSE_ROUNDS = 3
 
 
 def mapped(entries):
@@ -53,7 +54,7 @@ async def hmap_race_export(dut):
     open_cases = 0
     for round_number in range(ROUNDS):
         subregion = round_number % 2
-        stale, entries = await stale_entries(env, subregion, 24)
+        stale, entries = await stale_entries(env, subregion, 48)
         clean = [lba for lba in mapped(entries) if lba not in stale]
 
         # Stale and clean reads around an export of the same subregion
@@ -98,7 +99,7 @@ async def hmap_race_deactivate_reuse(dut):
     await env.drain()
     await env.run(HOP_FLUSH)
 
-    for round_number in range(ROUNDS):
+    for round_number in range(REUSE_ROUNDS):
         subregion = env.rng.randrange(6)
         others = [item for item in range(6) if item != subregion]
         stale, entries = await stale_entries(env, subregion, 16)

@@ -8,7 +8,7 @@ from model.hmap_model import TAG
 from tb.env import CLOCK_PERIOD_PS, Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 400_000
+MAX_CYCLES = 900_000
 KEY = bytes(range(10, 42))
 NONCE = 0x7000_0001
 

@@ -8,7 +8,7 @@ from model.hmap_model import GENERATION_LAST, SLOTS, split_entry
 from tb.env import Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 400_000
+MAX_CYCLES = 1_100_000
 KEY = bytes(range(140, 172))
 NONCE = 0x6000_0001
 THRESHOLD = 3

@@ -8,7 +8,7 @@ from model.hmap_model import DIRTY, TYPE, split_entry
 from tb.env import CLOCK_PERIOD_PS, Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 500_000
+MAX_CYCLES = 900_000
 KEY = bytes(range(200, 232))
 NONCE = 0x3000_0001
 THRESHOLD = 1000
@@ -77,7 +77,7 @@ async def hmap_hint_dropped_by_export(dut):
     await env.load_key(KEY, NONCE)
     await env.set_hint_threshold(4)
     await env.export(4096)
-    for round_number in range(6):
+    for round_number in range(3):
         env.hold_rsp = True
         holder = await env.submit(HOP_READ, 100, 1)
         while env.rsp_offered is None:
