@@ -21,7 +21,8 @@ def mapped(entries):
 
 
 async def wait_cycles(cycles):
-    await Timer(cycles * CLOCK_PERIOD_PS, unit="ps")
+    if cycles:
+        await Timer(cycles * CLOCK_PERIOD_PS, unit="ps")
 
 
 async def stale_entries(env, subregion, count):
