@@ -570,6 +570,11 @@ Test                                                 Covers                     
                                                      under a new nonce fails every entry from before
 ``test_hmap_reset.hmap_reset_mid_verify``            Three resets with HMREADs in flight, each with an  Reset, Host-held map      S6, reset, first cycle
                                                      HMREAD in the first cycle after the sweep                                    after the sweep
+``test_hmap_random.hmap_random``                     1,600 random commands on all tags over three       Host-held map
+                                                     subregions: WRITE, UNMAP, READ, FLUSH, HMREADs
+                                                     with fresh and stale entries, one export at a
+                                                     time, DEACTIVATE, a key rotation among HMREADs,
+                                                     ``HINT_THRESHOLD`` 40 and a ready share of 50%
 ``test_hmap_targets.hmap_read_rate``                 1,088 HMREADs on all 32 tags over segments that    Host-held map             Host-mapped read target
                                                      are not resident, zero-latency flash, no
                                                      backpressure: the last 1,024 issue at one per 150
