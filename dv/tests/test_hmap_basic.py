@@ -1,14 +1,16 @@
 """Key load, export, host-mapped reads and deactivate."""
 
 import cocotb
+from cocotb.triggers import Timer
 
 from model.encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_UNMAP,
-                             HOP_WRITE, L2P, L2P_MAPPED, ST_OK, ST_ROTATE_KEY)
+                             HOP_WRITE, L2P, L2P_MAPPED, ST_OK, ST_ROTATE_KEY, TAGS)
 from model.hmap_model import DIRTY, PASS, SUBREGION, TAG, TYPE
-from tb.env import Backpressure, CflEnv
+from tb.env import CLOCK_PERIOD_PS, Backpressure, CflEnv
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 500_000
+STALL_CYCLES = 60_000
 KEY = bytes.fromhex("603deb1015ca71be2b73aef0857d77811f352c073b6108d72d9810a30914dff4")
 NONCE = 0x0000_0001
 
@@ -103,4 +105,44 @@ async def hmap_basic(dut):
         env.fail(f"fallback counters {seen}")
     if TAG not in {outcome for read in env.model.hm_reads for outcome in read.outcomes}:
         env.fail("no HMREAD failed its tag")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def hmap_export_stalled(dut):
+    """HMREADs go on while the export stream is held for 60,000 cycles in mid-export."""
+    env = CflEnv(dut, test_seed("hmap_export_stalled"), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(0.5))
+    await env.start()
+    await env.load_key(KEY, NONCE)
+    await write_subregion(env, 0, runs=24)
+    entries = env.exported_entries(await env.export(0))
+    mapped = [lba for lba, entry in entries.items() if l2p_kind(entry) == L2P_MAPPED]
+
+    # Hold the export stream once the export of subregion 1 has sent some beats
+    export = await env.export(4096, wait=False)
+    while len(getattr(export, "beats", [])) < 100:
+        await Timer(20 * CLOCK_PERIOD_PS, unit="ps")
+    env.backpressure.exp = 0.0
+    held_at = env.cycle
+    env.log.info("cycle %d: export stream held after %d beats", env.cycle, len(export.beats))
+    pending = []
+    while env.cycle - held_at < STALL_CYCLES:
+        lba = env.rng.choice(mapped)
+        pending.append(await env.hmread(lba, entries[lba]))
+        await Timer(env.rng.randrange(100, 400) * CLOCK_PERIOD_PS, unit="ps")
+    answered = [command for command in pending if command.done.is_set()]
+    env.log.info("cycle %d: %d of %d HMREADs answered while the export stream was held",
+                 env.cycle, len(answered), len(pending))
+    if len(answered) < len(pending) - TAGS:
+        env.fail(f"only {len(answered)} of {len(pending)} HMREADs answered while the export "
+                 f"stream was held")
+    env.backpressure.exp = 0.5
+    await export.wait()
+    for command in pending:
+        await command.wait()
+    env.check()
+    if any(command.expectation.hm_read.outcomes != {PASS} for command in pending):
+        env.fail("the model does not let every fresh entry pass")
+    await env.check_fallbacks()
     await env.finish()

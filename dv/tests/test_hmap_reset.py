@@ -81,3 +81,33 @@ async def hmap_reset_mid_verify(dut):
         await written_and_keyed(env, NONCE + 20 + round_number)
         entries = env.exported_entries(await env.export(0))
     await env.finish()
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def hmap_reset_mid_rotation(dut):
+    """Reset while a key rotation runs among HMREADs: the key is unset after the sweep."""
+    env = CflEnv(dut, test_seed("hmap_reset_mid_rotation"), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(0.5))
+    await env.start()
+    await env.load_key(KEY, NONCE)
+    await env.run(HOP_WRITE, 0, 64)
+    await env.run(HOP_FLUSH)
+    for lba in range(0, 64, 2):
+        await env.hmread(lba, lba)
+    await env.load_key(bytes(reversed(KEY)), NONCE + 1, wait=False)
+    env.log.info("cycle %d: reset in mid-rotation with %d commands in flight", env.cycle,
+                 len(env.in_flight))
+    command = await env.reset(first=(HOP_EXPORT, 0, 0))
+    if command.accepted != env.intake_cycle:
+        env.fail(f"{command} offered through reset was not taken in the first ready cycle")
+    await command.wait()
+    if command.status != ST_ROTATE_KEY:
+        env.fail(f"{command} answered {command.status} after a reset in mid-rotation")
+    await env.check_key_registers()
+    await env.load_key(KEY, NONCE + 2)
+    await env.run(HOP_WRITE, 0, 8)
+    await env.run(HOP_FLUSH)
+    export = await env.export(0)
+    if export.expectation.export["epoch"] != 1:
+        env.fail("model epoch after the reset is not 1")
+    await env.finish()
