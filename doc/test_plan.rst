@@ -522,6 +522,9 @@ Test                                                 Covers                     
                                                      (PASS), of unmapped ones (TYPE), with a wrong LBA
                                                      or a flipped bit (TAG), after writes (DIRTY) and
                                                      after DEACTIVATE (SUBREGION), ready share 50%
+``test_hmap_basic.hmap_export_stalled``              HMREADs every 100 to 400 cycles while the export   Host-held map
+                                                     stream is held for 60,000 cycles in mid-export.
+                                                     All but one tag of them must be answered meanwhile
 ``test_hmap_fallback.hmap_fallback_reasons``         One HMREAD for each reason with the counters read  Host-held map, Reads      S3
                                                      after each: no key, a bad MAC, an old epoch (TAG),
                                                      WRITE LBA 0, FLUSH, UNMAP and EXPORT (TYPE,
@@ -570,6 +573,10 @@ Test                                                 Covers                     
                                                      under a new nonce fails every entry from before
 ``test_hmap_reset.hmap_reset_mid_verify``            Three resets with HMREADs in flight, each with an  Reset, Host-held map      S6, reset, first cycle
                                                      HMREAD in the first cycle after the sweep                                    after the sweep
+``test_hmap_reset.hmap_reset_mid_rotation``          Reset right after a ``CTRL.ROTATE`` write among    Reset, Host-held map      Reset, first cycle after
+                                                     HMREADs, EXPORT in the first cycle after the sweep                           the sweep
+                                                     (ROTATE_KEY), the key registers unset, then a key
+                                                     load at epoch 1
 ``test_hmap_random.hmap_random``                     1,600 random commands on all tags over three       Host-held map
                                                      subregions: WRITE, UNMAP, READ, FLUSH, HMREADs
                                                      with fresh and stale entries, one export at a
