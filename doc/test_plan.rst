@@ -577,11 +577,13 @@ Test                                                 Covers                     
                                                      HMREADs, EXPORT in the first cycle after the sweep                           the sweep
                                                      (ROTATE_KEY), the key registers unset, then a key
                                                      load at epoch 1
-``test_hmap_random.hmap_random``                     1,600 random commands on all tags over three       Host-held map
+``test_hmap_random.hmap_random``                     Two subregions exported, then 2,000 random         Host-held map
+                                                     commands about 120 cycles apart over three
                                                      subregions: WRITE, UNMAP, READ, FLUSH, HMREADs
-                                                     with fresh and stale entries, one export at a
-                                                     time, DEACTIVATE, a key rotation among HMREADs,
-                                                     ``HINT_THRESHOLD`` 40 and a ready share of 50%
+                                                     with the newest or older entries, one export at a
+                                                     time, DEACTIVATE, a key rotation among HMREADs
+                                                     late in the run, ``HINT_THRESHOLD`` 40 and a ready
+                                                     share of 50%
 ``test_hmap_targets.hmap_read_rate``                 1,088 HMREADs on all 32 tags over segments that    Host-held map             Host-mapped read target
                                                      are not resident, zero-latency flash, no
                                                      backpressure: the last 1,024 issue at one per 150
