@@ -655,6 +655,9 @@ Test                                                 Covers                     
                                                      (PASS), of unmapped ones (TYPE), with a wrong LBA
                                                      or a flipped bit (TAG), after writes (DIRTY) and
                                                      after DEACTIVATE (SUBREGION), ready share 50%
+``test_hmap_basic.hmap_export_stalled``              HMREADs every 100 to 400 cycles while the export   Host-held map
+                                                     stream is held for 60,000 cycles in mid-export.
+                                                     All but one tag of them must be answered meanwhile
 ``test_hmap_fallback.hmap_fallback_reasons``         One HMREAD for each reason with the counters read  Host-held map, Reads      S3
                                                      after each: no key, a bad MAC, an old epoch (TAG),
                                                      WRITE LBA 0, FLUSH, UNMAP and EXPORT (TYPE,
@@ -665,7 +668,7 @@ Test                                                 Covers                     
                                                      unit whose OOB comes back wrong (OOB, then
                                                      INTEGRITY), and a failing read (MEDIA_ERROR, no
                                                      fallback)
-``test_hmap_rotate.hmap_rotate_verifies_in_flight``  Four rotations, each among 32 HMREADs in flight,   Host-held map (key        Key rotation with verifies
+``test_hmap_rotate.hmap_rotate_verifies_in_flight``  Three rotations, each among 32 HMREADs in flight,  Host-held map (key        Key rotation with verifies
                                                      then HMREADs with the old entries (TAG) and a      rotation)                 in flight
                                                      re-export at generation 1
 ``test_hmap_rotate.hmap_rotate_during_export``       Rotations after 1, 300 and 2,000 beats of an       Host-held map (key        R5
@@ -681,10 +684,10 @@ Test                                                 Covers                     
 ``test_hmap_unmap.hmap_hint_dropped_by_export``      A crossing while the response port is held,        Host-held map
                                                      followed by an export of the subregion that may
                                                      drop the hint
-``test_hmap_race.hmap_race_export``                  24 rounds of HMREADs with entries made stale by    Host-held map             R1
+``test_hmap_race.hmap_race_export``                  Four rounds of HMREADs with entries made stale by  Host-held map             R1
                                                      writes, and fresh ones, around an export of the
                                                      same subregion. No read returns stale data
-``test_hmap_race.hmap_race_deactivate_reuse``        24 rounds of stale and fresh HMREADs around a      Host-held map             R1
+``test_hmap_race.hmap_race_deactivate_reuse``        Three rounds of stale and fresh HMREADs around a   Host-held map             R1
                                                      DEACTIVATE, an export of another subregion into
                                                      the freed slot and a re-export
 ``test_hmap_gc.hmap_gc_move``                        Cold data of one subregion exported with GC idle,  Host-held map, Garbage    An entry exported before a
@@ -703,6 +706,17 @@ Test                                                 Covers                     
                                                      under a new nonce fails every entry from before
 ``test_hmap_reset.hmap_reset_mid_verify``            Three resets with HMREADs in flight, each with an  Reset, Host-held map      S6, reset, first cycle
                                                      HMREAD in the first cycle after the sweep                                    after the sweep
+``test_hmap_reset.hmap_reset_mid_rotation``          Reset right after a ``CTRL.ROTATE`` write among    Reset, Host-held map      Reset, first cycle after
+                                                     HMREADs, EXPORT in the first cycle after the sweep                           the sweep
+                                                     (ROTATE_KEY), the key registers unset, then a key
+                                                     load at epoch 1
+``test_hmap_random.hmap_random``                     Two subregions exported, then 2,000 random         Host-held map
+                                                     commands about 120 cycles apart over three
+                                                     subregions: WRITE, UNMAP, READ, FLUSH, HMREADs
+                                                     with the newest or older entries, one export at a
+                                                     time, DEACTIVATE, a key rotation among HMREADs
+                                                     late in the run, ``HINT_THRESHOLD`` 40 and a ready
+                                                     share of 50%
 ``test_hmap_targets.hmap_read_rate``                 1,088 HMREADs on all 32 tags over segments that    Host-held map             Host-mapped read target
                                                      are not resident, zero-latency flash, no
                                                      backpressure: the last 1,024 issue at one per 150
