@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 test-sha test-nohm summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 test-sha test-nohm test-hmap summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,7 +51,7 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map map4 sha nohm
+BENCHES := top map map4 sha nohm hmap
 
 top_DIR := dv/tests
 top_MODULES := $(filter-out test_map4_% test_nohm_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
@@ -90,6 +90,18 @@ nohm_DUT ?= cfl_top
 nohm_SOURCES ?= $(top_SOURCES)
 nohm_PARAMS ?= $(PARAMS_no_host_map)
 
+# The host-held map alone, with behavioral MAC pipes whose latency a test can
+# shorten, or with the design's own pipes when HMAP_MAC is rtl
+HMAP_MAC ?= model
+hmap_DIR := dv/hmap_tb
+hmap_MODULES := $(sort $(basename $(notdir $(wildcard $(hmap_DIR)/test_hmap*.py))))
+hmap_TOPLEVEL ?= cfl_hmap
+hmap_DUT ?= cfl_hmap
+hmap_SOURCES ?= $(if $(filter rtl,$(HMAP_MAC)),$(SOURCES), \
+  $(filter-out rtl/cfl_hmap_mac.sv rtl/cfl_hmap_sha.sv,$(shell cat $(FILELIST))) \
+  $(MACRO_FILES) $(hmap_DIR)/cfl_hmap_mac.sv)
+hmap_PARAMS ?=
+
 SIMS ?= $(SIM) verilator
 
 # The long garbage-collection tests run on the first simulator only, because
@@ -108,7 +120,7 @@ SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-se
 # leaves them out and make test-map4 runs them
 OUTSIDE_TEST ?= test_map4_gc test_map4_failures
 TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(sha_MODULES) \
-  $(nohm_MODULES) $(SEED_RUNS)
+  $(nohm_MODULES) $(hmap_MODULES) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
@@ -168,6 +180,7 @@ test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-top: $(top_MODULES)
+test-hmap: $(hmap_MODULES)
 test-map: $(map_MODULES)
 test-map4: $(map4_MODULES)
 test-sha: $(sha_MODULES)
