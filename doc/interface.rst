@@ -551,7 +551,7 @@ The generation counter starts at 1 when a key is loaded (by each rotation).
 Each EXPORT that takes a slot takes the counter's value and increments it.
 Once generation 65,535 has been taken the counter is exhausted
 (``STATUS`` bit 7) until the next rotation. ``GENERATION`` shows the value
-the next EXPORT would take.
+the next EXPORT would take, and 0 while the counter is exhausted.
 
 Key rotation starts when software writes ``CTRL.ROTATE``. The staged key and
 nonce are copied when the rotation starts, so writes of the staging
@@ -560,14 +560,18 @@ every verify and sign already started finishes under the old key, an export
 in progress ends with ROTATE_KEY, every slot is freed, the copied key and
 nonce become current, the epoch rises by one and the generation counter
 restarts at 1. An export cut short by a rotation sends no beat after the
-rotation starts, except the entries already signed, and its last beat sent
-carries ``tlast``. HMREAD units, EXPORT and DEACTIVATE that arrive during a
+rotation starts, except the entries already signed (at most nine beats after
+the ``CTRL.ROTATE`` write), and its last beat sent carries ``tlast``. It
+completes with ROTATE_KEY, or with OK if all 4,096 beats were sent. An
+EXPORT that has been accepted but has not taken its slot when the rotation
+starts completes with ROTATE_KEY and changes no slot. HMREAD units, EXPORT and DEACTIVATE that arrive during a
 rotation wait for its end. ``STATUS`` shows the key state as rotating from the
 ``CTRL.ROTATE`` write until the new epoch is current, then as loaded.
 
 Each slot counts its set dirty bits. A dirty-bit set that raises a slot's
 count from ``HINT_THRESHOLD`` to ``HINT_THRESHOLD`` + 1 makes a reload hint
-pending for that slot's subregion. A pending hint leaves on the next
+pending for that slot's subregion, before the response of the WRITE or
+UNMAP whose unit raised it is offered. A pending hint leaves on the next
 response that the block sends, whatever its tag, with ``hint_valid`` set and
 the subregion in ``hint_subregion``. A response that is already offered on
 ``o_rsp_valid`` when the hint becomes pending leaves without it, because a
