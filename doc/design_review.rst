@@ -5,10 +5,7 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. Each finding below is a concrete failing case
 that they worked through the plan, with the fix that the plan and the
 specification now carry and the test or run that covers it. Tests are named
-by module and case. A test marked "planned" does not exist yet, and its case
-is in the test plan. A test marked "not built" belongs to a part of the
-block that does not exist yet, and the known-issues list names the missing
-part.
+by module and case.
 
 First review
 ------------
@@ -26,7 +23,7 @@ First review
      - A host-mapped read passes its tag and generation checks, then an export or a deactivate and reuse of its subregion clears the dirty bit, and the read returns data older than an acknowledged write.
      - high
      - The export writes the new generation before it clears the bitmap, and the checker compares the slot's subregion and generation again in the cycle the dirty bit returns.
-     - ``test_hmap.hmread_export_race`` (planned, not built)
+     - ``test_hmap_race.hmap_race_export`` and ``test_hmap_race.hmap_race_deactivate_reuse``; ``test_hmap_unit.stale_entry_races_export`` on the unit bench
    * - R2
      - A failed host superblock becomes a GC victim while its earlier CASes wait on map misses, and the CASes land in an erased block.
      - high
@@ -46,7 +43,7 @@ First review
      - Key rotation during an export signs the rest under the new epoch with an old generation, and a later export reuses that generation.
      - high
      - Rotation ends the export with ROTATE_KEY, frees every slot and then restarts the counter.
-     - ``test_hmap.rotate_during_export`` (planned, not built)
+     - ``test_hmap_rotate.hmap_rotate_during_export``
    * - R6
      - Writes acknowledged while host placement is held are not covered by a flush that records the placement position.
      - medium
@@ -128,7 +125,7 @@ time.
      - A signed UNMAPPED entry, whose PPA field is 0, passes every check of a host-mapped read, which reads PPA 0 and returns the data of LBA 0 from before the unmap.
      - high
      - The entry's kind must be MAPPED, and any other kind falls back with reason TYPE (specification, section Host-held map).
-     - ``test_hmap.hmread_unmapped_entry`` (planned, not built)
+     - ``test_hmap_fallback.hmap_fallback_reasons``
    * - S4
      - A 4-unit map page is split across two superblocks, and GC erases the half that the second superblock's count does not cover.
      - high
@@ -143,7 +140,7 @@ time.
      - After a reset the epoch and generation restart and the same key can be loaded again, so a map entry signed before the reset verifies again and returns data from before the reset, which the flash still holds.
      - high
      - A nonce that software never repeats across resets is loaded with the key and signed into every entry, and nothing is exported or verified before a key is loaded (specification, section Host-held map).
-     - ``test_hmap.reset_stale_entry`` (planned, not built)
+     - ``test_hmap_reset.hmap_reset_mid_export`` and ``test_hmap_reset.hmap_reset_mid_verify``
 
 Review of the map stream
 ------------------------
