@@ -100,6 +100,8 @@ module cfl_alloc_count
   count_word_t count_base;
   count_word_t count_value;
   logic last_valid_r;
+  logic update_from_last_r;
+  logic update_from_older_r;
   logic [SB_W-1:0] last_sb_r;
   count_word_t last_value_r;
   logic older_valid_r;
@@ -169,6 +171,9 @@ module cfl_alloc_count
       update_amount_r <= fetch_amount_r;
       update_map_r    <= fetch_map_r;
       update_read_r   <= count_rdata;
+      // Decide the forwarding a cycle early, which keeps the compare off the add
+      update_from_last_r  <= update_valid_r && (update_sb_r == fetch_sb_r);
+      update_from_older_r <= last_valid_r && (last_sb_r == fetch_sb_r);
     end
   end
 
@@ -189,10 +194,10 @@ module cfl_alloc_count
 
   always_comb begin
     count_base = update_read_r;
-    if (older_valid_r && (older_sb_r == update_sb_r)) begin
+    if (update_from_older_r) begin
       count_base = older_value_r;
     end
-    if (last_valid_r && (last_sb_r == update_sb_r)) begin
+    if (update_from_last_r) begin
       count_base = last_value_r;
     end
   end
@@ -349,6 +354,14 @@ module cfl_alloc_count
   end
 
   // Queries
+  // The early forwarding decision matches the superblocks in the pipeline
+  a_forward_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    update_valid_r |->
+      (update_from_last_r == (last_valid_r && (last_sb_r == update_sb_r))) &&
+      (update_from_older_r == (older_valid_r && (older_sb_r == update_sb_r))))
+  else $error("cfl_alloc_count: forwarding decided for the wrong superblock");
+
   a_answer_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_vanswer_valid |-> expect_count != '0 &&

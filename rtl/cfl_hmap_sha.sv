@@ -136,6 +136,7 @@ module cfl_hmap_sha #(
   word_t               chain_r       [STATE_WORDS];
   word_t               window_r      [BLOCK_WORDS];
   word_t               hkw_r;
+  word_t               round_k_r;
   logic  [ROUND_W-1:0] round_r;
   logic                busy_r;
   logic                final_r;
@@ -191,9 +192,18 @@ module cfl_hmap_sha #(
     round_e = e_tree.sum + e_tree.carry;
   end
 
+  // Look up K of the next round a cycle early, which keeps the table off the adder
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      round_k_r <= ROUND_K[1];
+    end else if (busy_r) begin
+      round_k_r <= ROUND_K[round_r+ROUND_W'(2)];
+    end
+  end
+
   // Sum h + K + W of the next round, whose h is this round's g
   always_comb begin
-    hkw_tree  = csa(state_r[G], ROUND_K[round_r+ROUND_W'(1)], window_r[1]);
+    hkw_tree  = csa(state_r[G], round_k_r, window_r[1]);
     round_hkw = hkw_tree.sum + hkw_tree.carry;
   end
 
