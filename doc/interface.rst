@@ -1017,8 +1017,9 @@ loading it first if it is not resident.
 
 ``cfl_alloc`` appends a released superblock to the free pool unerased, or
 retires it for good when ``retire`` is set. A superblock closed by a
-program failure is reported to retire once every unit that was programmed
-in it has had its CAS answered, and ``cfl_gc`` takes it ahead of any other
+program failure is reported to retire once every host unit that was
+programmed in it has had its CAS answered and every map page programmed in
+it has had its directory update, and ``cfl_gc`` takes it ahead of any other
 victim and walks it by reading its programmed die groups, as the retire
 report lists them, and checking each unit's OOB instead of its summaries.
 

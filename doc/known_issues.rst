@@ -97,11 +97,6 @@ Weaknesses
   reads it. It relies on the allocator counting a release within five
   cycles. A slower count would make wear leveling stop without any other
   effect.
-* The allocator closes a superblock without waiting for the directory
-  updates of the map pages programmed in it, which the specification
-  requires. A victim chosen in that window could find a live map page dead.
-  No test has shown it, because the update follows the program completion
-  by a few cycles and a victim's summary read takes longer.
 * The testbench checks both counts of every superblock only at the end of a
   garbage-collection test, with GC stopped, because it derives the expected
   counts from a read-back of every LBA.

@@ -249,6 +249,11 @@ module cfl_alloc
   logic [GID_W-1:0] gid_free;
   logic cas_owed_valid;
   logic [TRACKER_W-1:0] cas_owed_tracker;
+  logic dir_owed_valid;
+  logic [STREAM_W-1:0] dir_owed_stream;
+  logic [TRACKER_W-1:0] dir_owed_tracker;
+  logic dir_answered_valid;
+  logic [STREAMS_USED-1:0] dir_answered_match;
   logic done_valid;
   logic [STREAM_W-1:0] done_stream;
   logic [TRACKER_W-1:0] done_tracker;
@@ -494,6 +499,11 @@ module cfl_alloc
         .i_cas_owed_tracker    (cas_owed_tracker),
         .i_cas_answered_valid  (IS_HOST && answer_valid),
         .i_cas_answered_tracker(answer_tracker),
+        .i_dir_owed_valid      (dir_owed_valid && (dir_owed_stream == STREAM_W'(s))),
+        .i_dir_owed_tracker    (dir_owed_tracker),
+        .i_dir_answered_valid  (dir_answered_valid),
+        .i_dir_answered_sb     (i_vdelta.inc_sb),
+        .o_dir_answered_match  (dir_answered_match[s]),
         .i_fail_valid          (fail_valid && (fail_stream == STREAM_W'(s))),
         .i_fail_tracker        (fail_tracker),
         .o_drained             (drained[s*TRACKERS+:TRACKERS]),
@@ -539,6 +549,11 @@ module cfl_alloc
 
   assign o_credit_add = credit_add_r;
   assign o_credit_sub = credit_sub_r;
+
+  // Count each map page's directory update as its commit, so that a superblock
+  // closes or retires only once the directory points into it
+  assign dir_answered_valid = i_vdelta_valid && o_vdelta_ready && i_vdelta.map_page &&
+      i_vdelta.inc_valid;
 
   // Report closed superblocks one at a time, with the erase count read on the way
   always_comb begin
@@ -737,6 +752,9 @@ module cfl_alloc
       .o_host_wbi          (programmed_wbi),
       .o_cas_owed_valid    (cas_owed_valid),
       .o_cas_owed_tracker  (cas_owed_tracker),
+      .o_dir_owed_valid    (dir_owed_valid),
+      .o_dir_owed_stream   (dir_owed_stream),
+      .o_dir_owed_tracker  (dir_owed_tracker),
       .o_done_valid        (done_valid),
       .o_done_stream       (done_stream),
       .o_done_tracker      (done_tracker),
@@ -844,6 +862,16 @@ module cfl_alloc
   );
 
 `ifndef SYNTHESIS
+  a_dir_update_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dir_answered_valid |-> $countones(
+      dir_answered_match
+  ) == 1)
+  else
+    $error(
+        "cfl_alloc: directory update into superblock %0d, which no stream holds open",
+        i_vdelta.inc_sb
+    );
+
   localparam int RELOC_TAGS = 2 ** GC_PEND_W;
   typedef enum logic [1:0] {
     TAG_FREE,

@@ -44,6 +44,11 @@ module cfl_alloc_done
     output logic                 o_cas_owed_valid,
     output logic [TRACKER_W-1:0] o_cas_owed_tracker,
 
+    // Map pages programmed, each owing a directory update
+    output logic                 o_dir_owed_valid,
+    output logic [ STREAM_W-1:0] o_dir_owed_stream,
+    output logic [TRACKER_W-1:0] o_dir_owed_tracker,
+
     // Groups finished
     output logic                 o_done_valid,
     output logic [ STREAM_W-1:0] o_done_stream,
@@ -408,6 +413,9 @@ module cfl_alloc_done
   assign o_host_wbi = current_r.references[work_position];
   assign o_cas_owed_valid = step && !phase_taken_r && (current_op_r == OP_DONE) && work_host;
   assign o_cas_owed_tracker = current_r.tracker;
+  assign o_dir_owed_valid = step && !phase_taken_r && (current_op_r == OP_DONE) && work_map_first;
+  assign o_dir_owed_stream = current_r.stream;
+  assign o_dir_owed_tracker = current_r.tracker;
 
   // Report finished groups
   assign o_done_valid = finish && ((current_op_r == OP_DONE) || (current_op_r == OP_PARK));

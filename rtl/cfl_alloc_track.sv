@@ -39,6 +39,13 @@ module cfl_alloc_track
     input logic [TRACKER_W-1:0] i_cas_owed_tracker,
     input logic                 i_cas_answered_valid,
     input logic [TRACKER_W-1:0] i_cas_answered_tracker,
+    input logic                 i_dir_owed_valid,
+    input logic [TRACKER_W-1:0] i_dir_owed_tracker,
+
+    // Directory updates of map pages, by superblock
+    input  logic            i_dir_answered_valid,
+    input  logic [SB_W-1:0] i_dir_answered_sb,
+    output logic            o_dir_answered_match,
 
     // Program failure
     input  logic                 i_fail_valid,
@@ -74,6 +81,7 @@ module cfl_alloc_track
   logic [RETIRE_FAILS-1:0] fail_listed_r[TRACKERS];
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] fail_group_r[TRACKERS];
   logic [TRACKERS-1:0] fail_record;
+  logic [TRACKERS-1:0] dir_answered;
   logic [TRACKERS-1:0] writing;
   logic [TRACKERS-1:0] close_candidate;
   logic [TRACKERS-1:0] retire_candidate;
@@ -106,6 +114,15 @@ module cfl_alloc_track
   end
 
   assign o_failed = failed_r;
+
+  // Match a directory update to the tracker of its superblock
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      dir_answered[t] = i_dir_answered_valid && valid_r[t] && (sb_r[t] == i_dir_answered_sb);
+    end
+  end
+
+  assign o_dir_answered_match = |dir_answered;
 
   // Report one closed and one retired superblock at a time
   assign close_tracker = first_set(close_candidate);
@@ -165,8 +182,10 @@ module cfl_alloc_track
         pending_r[t] <= pending_r[t] + PENDING_W'(i_group_end && writing[t]) -
             PENDING_W'(i_done_valid && (i_done_tracker == TRACKER_W'(t)));
         owed_r[t] <= owed_r[t] +
-            OWED_W'(i_cas_owed_valid && (i_cas_owed_tracker == TRACKER_W'(t))) -
-            OWED_W'(i_cas_answered_valid && (i_cas_answered_tracker == TRACKER_W'(t)));
+            OWED_W'(i_cas_owed_valid && (i_cas_owed_tracker == TRACKER_W'(t))) +
+            OWED_W'(i_dir_owed_valid && (i_dir_owed_tracker == TRACKER_W'(t))) -
+            OWED_W'(i_cas_answered_valid && (i_cas_answered_tracker == TRACKER_W'(t))) -
+            OWED_W'(dir_answered[t]);
         parked_r[t] <= parked_r[t] +
             PARKED_W'(i_done_valid && i_done_park && (i_done_tracker == TRACKER_W'(t))) -
             PARKED_W'(i_replayed_valid && (i_replayed_tracker == TRACKER_W'(t)));
@@ -274,6 +293,24 @@ module cfl_alloc_track
       (owed_r[i_cas_answered_tracker] != '0 ||
       (i_cas_owed_valid && i_cas_owed_tracker == i_cas_answered_tracker)))
   else $error("cfl_alloc_track %0d: CAS answer without an owed CAS", STREAM);
+
+  a_dir_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dir_answered_valid |-> $countones(
+      dir_answered
+  ) <= 1 && (dir_answered == '0 || owed_r[first_set(
+      dir_answered
+  )] != '0))
+  else
+    $error(
+        "cfl_alloc_track %0d: directory update of superblock %0d with none owed",
+        STREAM,
+        i_dir_answered_sb
+    );
+
+  a_dir_owed_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dir_owed_valid |-> valid_r[i_dir_owed_tracker])
+  else $error("cfl_alloc_track %0d: directory update owed by a free tracker", STREAM);
 
   a_parked_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
