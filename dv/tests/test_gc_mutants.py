@@ -1,0 +1,204 @@
+"""Collector cases aimed at faults that the other GC tests let through."""
+
+import cocotb
+
+from model.encodings import FOP_PROGRAM, FOP_READ, OOB_DATA, POOL_GC, UNITS_PER_PAGE
+from tb.env import Backpressure
+from tb.gc_cases import early_gc, gc_env
+from tb.gc_traffic import GcObserver, gc_traffic, relocation_program, spread_lbas, wait_cycles
+from tb.traffic import test_seed, timeout_ns
+
+MAX_CYCLES = 1_500_000
+USED_AT_START = 8
+PER_SEGMENT = 48
+GC_SLOTS = 16
+QUIET_CYCLES = 2_000
+STALL_LIMIT = 40_000
+FAILED_GROUPS = 2
+WARM_UNITS = 2_500
+TRAFFIC_UNITS = 20_000
+ATTEMPTS = 20
+
+
+class GcSlotWatch:
+    """Follows the GC slots at the flash ports.
+
+    A slot is taken by the GC READ that names it and given back when a program that
+    carries it reports its data taken. Each slot remembers the unit it was last read from,
+    so that the units of a failed relocation program can be traced to their old PPAs.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.busy = set()
+        self.origin = {}
+        self.reads = []
+        self.last_read = env.cycle
+        env.nand.on_descriptor.append(self._descriptor)
+        taken = env.nand._program_taken
+
+        def program_taken(op):
+            taken(op)
+            self._taken(op)
+        env.nand._program_taken = program_taken
+
+    def _descriptor(self, op):
+        if op.op != FOP_READ:
+            return
+        units = [(beat, unit) for beat in op.beats for unit in range(UNITS_PER_PAGE)
+                 if beat.unit_mask >> unit & 1]
+        if not units or any(beat.slots[unit].pool != POOL_GC for beat, unit in units):
+            return
+        self.last_read = self.env.cycle
+        for beat, unit in units:
+            index = beat.slots[unit].index
+            where = (beat.die, beat.plane, beat.sb, beat.page, unit)
+            self.busy.add(index)
+            self.origin[index] = where
+            self.reads.append((self.env.cycle, where, len(self.busy)))
+
+    def _taken(self, op):
+        if op.epoch != self.env.nand.epoch:
+            return
+        for beat in op.beats:
+            for unit in range(UNITS_PER_PAGE):
+                if beat.slots[unit].pool == POOL_GC and beat.oobs[unit].kind == OOB_DATA:
+                    self.busy.discard(beat.slots[unit].index)
+
+    def sources(self, op):
+        """Old PPA and LBA of every relocated unit that a program carries."""
+        found = []
+        for beat in op.beats:
+            for unit in range(UNITS_PER_PAGE):
+                if beat.slots[unit].pool == POOL_GC and beat.oobs[unit].kind == OOB_DATA:
+                    found.append((self.origin[beat.slots[unit].index], beat.oobs[unit].lba))
+        return found
+
+
+def queued_relocations(env):
+    """Relocation programs issued to the flash side and not yet started, oldest first."""
+    found = []
+    for queue in env.nand.die_queues:
+        found.extend(op for op in queue if relocation_program(op) and op.started is None)
+    return sorted(found, key=lambda op: op.issued)
+
+
+async def reread_into_last_slots(dut, name):
+    """Two relocation die groups of one superblock fail together.
+
+    Programs are held back from a GC read on until GC stops reading, and until two
+    relocation programs of one superblock wait for the flash side. Both then fail, and
+    their DONEs come together once both have finished, so more units must be read again
+    from their old PPAs than half the GC slots. GC reads the victim into the slots that
+    the failed programs gave back meanwhile, so the last units read again take the last
+    free slot.
+    """
+    env = gc_env(dut, test_seed(name), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
+    await env.start()
+    try:
+        await env.configure(**early_gc(env.geometry, USED_AT_START))
+        observer = GcObserver(env)
+        watch = GcSlotWatch(env)
+        lbas = spread_lbas(env, PER_SEGMENT)
+
+        # Hold every program from a GC read on until GC stops reading. If GC stops
+        # with slots to spare, the programs are let go and the hold starts again at
+        # the next GC read.
+        hold = {"armed": False, "since": None}
+
+        def on_gc_read(sb, read_lbas):
+            if hold["armed"] and hold["since"] is None:
+                env.nand.stall_programs = True
+                hold["since"] = env.cycle
+        observer.on_gc_read.append(on_gc_read)
+        written = await gc_traffic(env, lbas, WARM_UNITS)
+        traffic = cocotb.start_soon(gc_traffic(env, lbas, TRAFFIC_UNITS, report_every=0,
+                                               tags=16))
+        queued = []
+        for attempt in range(ATTEMPTS):
+            hold["since"] = None
+            hold["armed"] = True
+            while hold["since"] is None:
+                if traffic.done():
+                    env.fail(f"no GC read after {written} units written")
+                await wait_cycles(100)
+            watch.last_read = env.cycle
+            while env.cycle - watch.last_read < QUIET_CYCLES and \
+                    env.cycle - hold["since"] < STALL_LIMIT:
+                await wait_cycles(100)
+            queued = queued_relocations(env)
+            by_sb = {}
+            for op in queued:
+                by_sb.setdefault(op.beats[0].sb, []).append(op)
+            in_target = max(by_sb.values(), key=len, default=[])
+            env.log.info("cycle %d: programs held for %d cycles from a GC read, %d of %d GC "
+                         "slots taken by the flash-side count, %d relocation programs waiting, "
+                         "%d of them in one superblock", env.cycle, env.cycle - hold["since"],
+                         len(watch.busy), GC_SLOTS, len(queued), len(in_target))
+            if len(in_target) >= FAILED_GROUPS:
+                break
+            hold["armed"] = False
+            env.nand.stall_programs = False
+        else:
+            env.fail(f"never {FAILED_GROUPS} relocation programs of one superblock waiting in "
+                     f"{ATTEMPTS} holds")
+        target = in_target[0].beats[0].sb
+
+        # Fail the waiting relocation programs of one superblock and let them go
+        failed_ops = []
+
+        def fails(op):
+            if relocation_program(op) and op.beats[0].sb == target:
+                failed_ops.append(op)
+                return True
+            return False
+        left = env.nand.fail_program_when(fails, count=len(in_target))
+        env.nand.stall_programs = False
+        failed_at = env.cycle
+        while left[0] and env.cycle - failed_at < STALL_LIMIT:
+            await wait_cycles(100)
+        if left[0]:
+            env.fail(f"{left[0]} of the {len(in_target)} relocation programs of superblock "
+                     f"{target} never finished")
+        sources = [source for op in failed_ops for source in watch.sources(op)]
+        expected = {where: lba for where, lba in sources}
+        env.log.info("cycle %d: %s of superblock %d failed with %d relocated units", env.cycle,
+                     ", ".join(op.name() for op in failed_ops), target, len(expected))
+        if len(expected) <= GC_SLOTS // 2:
+            env.fail(f"the failed programs carried {len(expected)} relocated units, expected "
+                     f"more than half of the {GC_SLOTS} GC slots")
+        traffic.cancel()
+        await env.drain()
+
+        # Every unit of the failed programs is read again from its old PPA, and the
+        # superblock is walked and retired
+        for _ in range(200):
+            free, retired = await env.read_pool()
+            if retired == 1 and target in observer.walked:
+                break
+            await gc_traffic(env, lbas, 500, report_every=0)
+        reread = {where for cycle, where, _ in watch.reads if cycle >= failed_at}
+        missing = sorted(set(expected) - reread)
+        if missing:
+            env.fail(f"{len(missing)} units of the failed programs were never read again from "
+                     f"their old PPAs, first (die, plane, sb, page, unit) {missing[0]} of LBA "
+                     f"{expected[missing[0]]}")
+        fullest = max((busy for cycle, where, busy in watch.reads
+                       if cycle >= failed_at and where in expected), default=0)
+        env.log.info("%d units read again, the fullest such read left %d of %d GC slots "
+                     "taken by the flash-side count", len(expected), fullest, GC_SLOTS)
+        if retired != 1 or target not in observer.walked:
+            env.fail(f"superblock {target} failed its programs but POOL shows {retired} "
+                     f"retired and GC walked {sorted(observer.walked)}")
+        await env.finish()
+        await env.check_superblock_counts()
+    except Exception:
+        await env.diagnose()
+        raise
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_reread_last_slot(dut):
+    """Units of failed relocation die groups are read again into the last free GC slots."""
+    await reread_into_last_slots(dut, "gc_reread_last_slot")
