@@ -26,10 +26,17 @@ do not fail the run.
   cause has not been found.
 * ``test_gc_race.gc_race``: the test passes its 2,500,000-cycle watchdog
   with the design still making progress (16,612 commands accepted by cycle
-  2,160,000). The test starts GC with eight superblocks used, so the early
-  victims are nearly fully live and the placement credit lets the host
-  place about one unit for each relocation. No check of the test had failed
-  when the watchdog fired.
+  2,160,000). The test starts GC with eight superblocks used, so GC runs
+  without a break and its victims are nearly fully live. The metadata
+  streams bound the run, not the collector. From cycle 100,000 to 500,000
+  GC relocated 810 to 930 units and programmed 202 to 215 map pages in each
+  100,000 cycles, the metadata output held a beat in about 90% of the
+  cycles and moved one in 54%, because the testbench takes a beat in 60% of
+  cycles, and the GC slots were all idle 84% to 89% of the time. Each race
+  read of a buffered LBA pads the host stream's open die group, which
+  added 1,070 to 1,198 pad units in each 100,000 cycles, and the placement
+  credit held the host in about 90% of the cycles. No check of the test
+  had failed when the watchdog fired.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
   pages stream four times the beats. The other cases of
@@ -82,11 +89,15 @@ Missed targets and timing
 Weaknesses
 ----------
 
-* Two of the six mutant rows of the collector survive their tests: m34
-  (the traversal report flag of a summary bank held set) and m36 (a re-read
-  after a failed program waiting for two free GC slots instead of one). The
-  collector's rows therefore stay out of the CI mutant run, as do those of
-  any unit whose tests do not all pass.
+* Mutant m34 of the collector (the traversal report flag of a summary bank
+  set at the start of a load) survives. It changes the design only when a
+  superblock has two or more summary groups, as at full size, where a
+  summary read that fails in any group but the last leaves the traversal
+  turn on the failed bank, and GC stops for good if an odd number of groups
+  follow. Every shipped test geometry has 512 units per superblock, one
+  summary group, so no top-level test can reach it, and on those geometries
+  the mutant is equivalent. The collector's rows therefore stay out of the
+  CI mutant run, as do those of any unit whose tests do not all pass.
 
 * A retire report lists at most four failed die groups of a superblock. If
   more of its die groups fail, the retirement walk reads the others. No L2P
