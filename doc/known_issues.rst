@@ -39,7 +39,12 @@ do not fail the run.
   had failed when the watchdog fired.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
-  pages stream four times the beats. The other cases of
+  pages stream four times the beats. In the first 700,000 cycles the
+  metadata output held a beat in every cycle and moved one whenever the
+  testbench was ready (57% to 63% of cycles), for 224 to 236 map units in
+  each 100,000 cycles, before and after GC started. The host wrote 2,001 of
+  the 5,000 units that come before the failure by cycle 328,199 and then
+  136 to 527 units in each 100,000 cycles. The other cases of
   ``test_map4_failures`` and ``map4_gc_race`` were not run to their end
   before this landing. ``make test`` leaves both modules out because they
   take over an hour, and ``make test-map4`` runs them.
