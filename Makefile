@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 test-groups summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,10 +51,18 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map map4
+BENCHES := top map map4 groups
+
+# Collector cases that need superblocks of more than one summary group
+groups_DIR := dv/tests
+groups_MODULES := test_gc_mutants
+groups_TOPLEVEL ?= cfl_top
+groups_DUT ?= cfl_top
+groups_SOURCES ?= $(top_SOURCES)
+groups_PARAMS ?= $(PARAMS_groups)
 
 top_DIR := dv/tests
-top_MODULES := $(filter-out test_map4_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
+top_MODULES := $(filter-out test_map4_% $(groups_MODULES),$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
 top_TOPLEVEL ?= cfl_top
 top_DUT ?= cfl_top
 top_SOURCES ?= $(SOURCES) $(wildcard dv/tb/*.sv)
@@ -92,7 +100,8 @@ SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-se
 # The GC cases of the 4-unit bench take over an hour together, so make test
 # leaves them out and make test-map4 runs them
 OUTSIDE_TEST ?= test_map4_gc test_map4_failures
-TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(SEED_RUNS)
+TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) \
+  $(groups_MODULES) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
@@ -154,6 +163,7 @@ test-model:
 test-top: $(top_MODULES)
 test-map: $(map_MODULES)
 test-map4: $(map4_MODULES)
+test-groups: $(groups_MODULES)
 $(BENCHES:%=test-%):
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$($(@:test-%=%)_MODULES))
 

@@ -94,15 +94,15 @@ Missed targets and timing
 Weaknesses
 ----------
 
-* Mutant m34 of the collector (the traversal report flag of a summary bank
-  set at the start of a load) survives. It changes the design only when a
-  superblock has two or more summary groups, as at full size, where a
-  summary read that fails in any group but the last leaves the traversal
-  turn on the failed bank, and GC stops for good if an odd number of groups
-  follow. Every shipped test geometry has 512 units per superblock, one
-  summary group, so no top-level test can reach it, and on those geometries
-  the mutant is equivalent. The collector's rows therefore stay out of the
-  CI mutant run, as do those of any unit whose tests do not all pass.
+* The collector's mutant rows stay out of the CI mutant run while some of
+  its tests fail, as do those of any unit whose tests do not all pass.
+  Rows m34 and m36 are caught by ``test_gc_mutants``, which runs on a bench
+  of its own with two summary groups per superblock (``make test-groups``),
+  because m34 changes the design only when a superblock holds more than one
+  summary group. The other GC tests never run such a geometry, and the
+  testbench's expected range of ``GC_VICTIMS`` takes one summary read for
+  each victim, which holds only with one group, so ``test_gc_mutants``
+  replaces that range with one from the reads of first and last groups.
 
 * A retire report lists at most four failed die groups of a superblock. If
   more of its die groups fail, the retirement walk reads the others. No L2P

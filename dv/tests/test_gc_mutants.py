@@ -2,7 +2,7 @@
 
 import cocotb
 
-from model.encodings import FOP_PROGRAM, FOP_READ, OOB_DATA, POOL_GC, UNITS_PER_PAGE
+from model.encodings import FOP_READ, OOB_DATA, POOL_GC, POOL_META, UNITS_PER_PAGE
 from tb.env import Backpressure
 from tb.gc_cases import early_gc, gc_env
 from tb.gc_traffic import GcObserver, gc_traffic, relocation_program, spread_lbas, wait_cycles
@@ -12,11 +12,14 @@ MAX_CYCLES = 1_500_000
 USED_AT_START = 8
 PER_SEGMENT = 48
 GC_SLOTS = 16
+UNITS_PER_TEST_SB = 512
+SUMMARY_WORDS = 1024
+SUMMARY_READ_SLOTS = (20, 21)
 QUIET_CYCLES = 2_000
 STALL_LIMIT = 40_000
 FAILED_GROUPS = 2
 WARM_UNITS = 2_500
-TRAFFIC_UNITS = 20_000
+TRAFFIC_UNITS = 60_000
 ATTEMPTS = 20
 
 
@@ -75,6 +78,49 @@ class GcSlotWatch:
         return found
 
 
+class SummaryWatch:
+    """Records every summary READ at the flash ports.
+
+    With more than one summary group in a superblock, a victim reads one summary per
+    group, so the testbench's bound on GC_VICTIMS, which takes one summary read for
+    each victim, is replaced by one from the reads of first and last groups. Every
+    victim reads its first group's summary and, once done, its last group's.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.reads = []
+        env.nand.on_descriptor.append(self._descriptor)
+        if env.geometry.units_per_sb > SUMMARY_WORDS:
+            expected_counters = env.expected_counters
+
+            def expected(pool=None):
+                counters = expected_counters(pool)
+                counters["GC_VICTIMS"] = self.victim_bounds()
+                return counters
+            env.expected_counters = expected
+
+    def _descriptor(self, op):
+        where = summary_read_unit(op)
+        if where is not None:
+            self.reads.append((self.env.cycle, where))
+
+    def offsets(self):
+        geometry = self.env.geometry
+        for cycle, (die, plane, sb, page, unit) in self.reads:
+            yield geometry.offset(page, die, plane, unit)
+
+    def victim_bounds(self):
+        env = self.env
+        offsets = list(self.offsets())
+        walked = len(env.nand.failed_program_sbs)
+        low = offsets.count(env.geometry.units_per_sb - 1) + walked
+        high = offsets.count(SUMMARY_WORDS - 1) + walked
+        env.log.info("GC_VICTIMS expected from %d to %d, by the summary reads of first and "
+                     "last groups", low, max(low, high))
+        return low, max(low, high)
+
+
 def queued_relocations(env):
     """Relocation programs issued to the flash side and not yet started, oldest first."""
     found = []
@@ -91,7 +137,8 @@ async def reread_into_last_slots(dut, name):
     their DONEs come together once both have finished, so more units must be read again
     from their old PPAs than half the GC slots. GC reads the victim into the slots that
     the failed programs gave back meanwhile, so the last units read again take the last
-    free slot.
+    free slot. The retirement walk of the superblock is left to the program failure
+    cases.
     """
     env = gc_env(dut, test_seed(name), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
@@ -100,7 +147,11 @@ async def reread_into_last_slots(dut, name):
         await env.configure(**early_gc(env.geometry, USED_AT_START))
         observer = GcObserver(env)
         watch = GcSlotWatch(env)
-        lbas = spread_lbas(env, PER_SEGMENT)
+        SummaryWatch(env)
+
+        # Keep about as many superblocks of live data as the test geometry does, so
+        # that victims hold more live units than GC slots
+        lbas = spread_lbas(env, PER_SEGMENT * env.geometry.units_per_sb // UNITS_PER_TEST_SB)
 
         # Hold every program from a GC read on until GC stops reading. If GC stops
         # with slots to spare, the programs are let go and the hold starts again at
@@ -171,26 +222,126 @@ async def reread_into_last_slots(dut, name):
         traffic.cancel()
         await env.drain()
 
-        # Every unit of the failed programs is read again from its old PPA, and the
-        # superblock is walked and retired
+        # Every unit of the failed programs is read again from its old PPA
+        def missing():
+            reread = {where for cycle, where, _ in watch.reads if cycle >= failed_at}
+            return sorted(set(expected) - reread)
         for _ in range(200):
-            free, retired = await env.read_pool()
-            if retired == 1 and target in observer.walked:
+            if not missing():
                 break
             await gc_traffic(env, lbas, 500, report_every=0)
-        reread = {where for cycle, where, _ in watch.reads if cycle >= failed_at}
-        missing = sorted(set(expected) - reread)
-        if missing:
-            env.fail(f"{len(missing)} units of the failed programs were never read again from "
-                     f"their old PPAs, first (die, plane, sb, page, unit) {missing[0]} of LBA "
-                     f"{expected[missing[0]]}")
+        left_out = missing()
+        if left_out:
+            env.fail(f"{len(left_out)} units of the failed programs were never read again "
+                     f"from their old PPAs, first (die, plane, sb, page, unit) {left_out[0]} "
+                     f"of LBA {expected[left_out[0]]}")
         fullest = max((busy for cycle, where, busy in watch.reads
                        if cycle >= failed_at and where in expected), default=0)
-        env.log.info("%d units read again, the fullest such read left %d of %d GC slots "
-                     "taken by the flash-side count", len(expected), fullest, GC_SLOTS)
-        if retired != 1 or target not in observer.walked:
-            env.fail(f"superblock {target} failed its programs but POOL shows {retired} "
-                     f"retired and GC walked {sorted(observer.walked)}")
+        env.log.info("cycle %d: %d units read again, the fullest such read left %d of %d GC "
+                     "slots taken by the flash-side count", env.cycle, len(expected), fullest,
+                     GC_SLOTS)
+        await env.finish()
+        await env.check_superblock_counts()
+    except Exception:
+        await env.diagnose()
+        raise
+
+
+def summary_read_unit(op):
+    """(die, plane, sb, page, unit) that a summary READ reads, or None for another READ."""
+    if op.op != FOP_READ or len(op.beats) != 1:
+        return None
+    beat = op.beats[0]
+    units = [unit for unit in range(UNITS_PER_PAGE) if beat.unit_mask >> unit & 1]
+    if len(units) != 1:
+        return None
+    slot = beat.slots[units[0]]
+    if slot.pool != POOL_META or slot.index // UNITS_PER_PAGE not in SUMMARY_READ_SLOTS:
+        return None
+    return beat.die, beat.plane, beat.sb, beat.page, units[0]
+
+
+async def summary_fail_first_group(dut, name):
+    """The summary read of a victim's first group fails and the next group is its last.
+
+    The first group is walked by OOB instead. Its traversal turn must pass on to the
+    bank that holds the last group, or the victim never finishes. A victim is released
+    to the free pool unerased, so the case waits for GC to read another superblock.
+    """
+    env = gc_env(dut, test_seed(name), max_cycles=MAX_CYCLES,
+                 backpressure=Backpressure.random(0.6), stall_cycles=60_000)
+    geometry = env.geometry
+    groups = -(-geometry.units_per_sb // SUMMARY_WORDS)
+    await env.start()
+    try:
+        if groups != 2:
+            env.fail(f"the case needs two summary groups per superblock, the bench's "
+                     f"geometry has {groups}")
+        await env.configure(**early_gc(geometry, USED_AT_START))
+        observer = GcObserver(env)
+        watch = GcSlotWatch(env)
+        lbas = spread_lbas(env, PER_SEGMENT)
+
+        # Fail the first summary read of a first group, once
+        first_summary = geometry.location(SUMMARY_WORDS - 1)
+        failed = {}
+        summaries = SummaryWatch(env)
+
+        def on_descriptor(op):
+            where = summary_read_unit(op)
+            if failed or where is None:
+                return
+            die, plane, sb, page, unit = where
+            if (page, die, plane, unit) == first_summary:
+                env.nand.fail_read(*where)
+                failed.update(where=where, sb=sb, cycle=env.cycle, op=op.id)
+                env.log.info("cycle %d: summary read of group 0 of superblock %d fails",
+                             env.cycle, sb)
+
+        def on_final(op):
+            if failed and op.id == failed["op"] and "done" not in failed:
+                env.nand.fail_read_units.discard(failed["where"])
+                failed["done"] = env.cycle
+        env.nand.on_descriptor.append(on_descriptor)
+        env.nand.on_final.append(on_final)
+
+        written = 0
+        while not failed.get("done"):
+            if written > 20_000:
+                env.fail(f"no summary read of a first group in {written} units written")
+            written += await gc_traffic(env, lbas, 500, report_every=1_000)
+        victim = failed["sb"]
+
+        # Write on until GC reads another superblock, which it does only once the
+        # victim has been released
+        def moved_on():
+            return any(cycle > failed["cycle"] and where[2] != victim
+                       for cycle, where in summaries.reads) or \
+                any(cycle > failed["cycle"] and where[2] != victim
+                    for cycle, where, _ in watch.reads)
+        for _ in range(200):
+            if moved_on():
+                break
+            await gc_traffic(env, lbas, 500, report_every=0)
+        if not moved_on():
+            env.fail(f"GC never took a victim after {victim}, whose first summary read failed")
+        env.log.info("cycle %d: GC took the next victim after %d", env.cycle, victim)
+
+        # The first group is walked by whole plane pages, the last by its summary
+        walked = {(where[0], where[1], where[3]) for cycle, where, _ in watch.reads
+                  if cycle >= failed["cycle"] and where[2] == victim}
+        group = {(die, plane, page)
+                 for page, die, plane, unit in map(geometry.location, range(SUMMARY_WORDS))}
+        missing = sorted(group - walked)
+        if missing:
+            env.fail(f"{len(missing)} plane pages of group 0 of victim {victim} were not read "
+                     f"by the walk, first (die, plane, page) {missing[0]}")
+        page, die, plane, unit = geometry.location(geometry.units_per_sb - 1)
+        last = (die, plane, victim, page, unit)
+        if not any(where == last for cycle, where in summaries.reads if cycle >= failed["cycle"]):
+            env.fail(f"the summary of the last group of victim {victim} was never read")
+        env.log.info("group 0 of victim %d walked in %d plane pages, the last group read by "
+                     "its summary", victim, len(group))
         await env.finish()
         await env.check_superblock_counts()
     except Exception:
@@ -202,3 +353,9 @@ async def reread_into_last_slots(dut, name):
 async def gc_reread_last_slot(dut):
     """Units of failed relocation die groups are read again into the last free GC slots."""
     await reread_into_last_slots(dut, "gc_reread_last_slot")
+
+
+@cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
+async def gc_summary_fail_first_group(dut):
+    """The summary of a victim's first group cannot be read and the next group is its last."""
+    await summary_fail_first_group(dut, "gc_summary_fail_first_group")
