@@ -18,7 +18,7 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 test-sha test-hmap test-nohm summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test test-top test-map test-map4 test-sha test-hmap test-nohm test-groups summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
@@ -51,10 +51,18 @@ $(LINT_SLANG): lint-slang-%:
 
 # Testbenches
 
-BENCHES := top map map4 sha hmap nohm
+BENCHES := top map map4 sha hmap nohm groups
+
+# Collector cases that need superblocks of more than one summary group
+groups_DIR := dv/tests
+groups_MODULES := test_gc_mutants
+groups_TOPLEVEL ?= cfl_top
+groups_DUT ?= cfl_top
+groups_SOURCES ?= $(top_SOURCES)
+groups_PARAMS ?= $(PARAMS_groups)
 
 top_DIR := dv/tests
-top_MODULES := $(filter-out test_map4_% test_nohm_%,$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
+top_MODULES := $(filter-out test_map4_% test_nohm_% $(groups_MODULES),$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
 top_TOPLEVEL ?= cfl_top
 top_DUT ?= cfl_top
 top_SOURCES ?= $(SOURCES) $(wildcard dv/tb/*.sv)
@@ -120,7 +128,7 @@ SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-se
 # leaves them out and make test-map4 runs them
 OUTSIDE_TEST ?= test_map4_gc test_map4_failures
 TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(sha_MODULES) \
-  $(hmap_MODULES) $(nohm_MODULES) $(SEED_RUNS)
+  $(hmap_MODULES) $(nohm_MODULES) $(groups_MODULES) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
@@ -185,6 +193,7 @@ test-map: $(map_MODULES)
 test-map4: $(map4_MODULES)
 test-sha: $(sha_MODULES)
 test-nohm: $(nohm_MODULES)
+test-groups: $(groups_MODULES)
 $(BENCHES:%=test-%):
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$($(@:test-%=%)_MODULES))
 

@@ -26,13 +26,25 @@ do not fail the run.
   cause has not been found.
 * ``test_gc_race.gc_race``: the test passes its 2,500,000-cycle watchdog
   with the design still making progress (16,612 commands accepted by cycle
-  2,160,000). The test starts GC with eight superblocks used, so the early
-  victims are nearly fully live and the placement credit lets the host
-  place about one unit for each relocation. No check of the test had failed
-  when the watchdog fired.
+  2,160,000). The test starts GC with eight superblocks used, so GC runs
+  without a break and its victims are nearly fully live. The metadata
+  streams bound the run, not the collector. From cycle 100,000 to 500,000
+  GC relocated 810 to 930 units and programmed 202 to 215 map pages in each
+  100,000 cycles, the metadata output held a beat in about 90% of the
+  cycles and moved one in 54%, because the testbench takes a beat in 60% of
+  cycles, and the GC slots were all idle 84% to 89% of the time. Each race
+  read of a buffered LBA pads the host stream's open die group, which
+  added 1,070 to 1,198 pad units in each 100,000 cycles, and the placement
+  credit held the host in about 90% of the cycles. No check of the test
+  had failed when the watchdog fired.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
-  pages stream four times the beats. The other cases of
+  pages stream four times the beats. In the first 700,000 cycles the
+  metadata output held a beat in every cycle and moved one whenever the
+  testbench was ready (57% to 63% of cycles), for 224 to 236 map units in
+  each 100,000 cycles, before and after GC started. The host wrote 2,001 of
+  the 5,000 units that come before the failure by cycle 328,199 and then
+  136 to 527 units in each 100,000 cycles. The other cases of
   ``test_map4_failures`` and ``map4_gc_race`` were not run to their end
   before this landing. ``make test`` leaves both modules out because they
   take over an hour, and ``make test-map4`` runs them.
@@ -82,11 +94,15 @@ Missed targets and timing
 Weaknesses
 ----------
 
-* Two of the six mutant rows of the collector survive their tests: m34
-  (the traversal report flag of a summary bank held set) and m36 (a re-read
-  after a failed program waiting for two free GC slots instead of one). The
-  collector's rows therefore stay out of the CI mutant run, as do those of
-  any unit whose tests do not all pass.
+* The collector's mutant rows stay out of the CI mutant run while some of
+  its tests fail, as do those of any unit whose tests do not all pass.
+  Rows m34 and m36 are caught by ``test_gc_mutants``, which runs on a bench
+  of its own with two summary groups per superblock (``make test-groups``),
+  because m34 changes the design only when a superblock holds more than one
+  summary group. The other GC tests never run such a geometry, and the
+  testbench's expected range of ``GC_VICTIMS`` takes one summary read for
+  each victim, which holds only with one group, so ``test_gc_mutants``
+  replaces that range with one from the reads of first and last groups.
 
 * A retire report lists at most four failed die groups of a superblock. If
   more of its die groups fail, the retirement walk reads the others. No L2P
@@ -97,11 +113,6 @@ Weaknesses
   reads it. It relies on the allocator counting a release within five
   cycles. A slower count would make wear leveling stop without any other
   effect.
-* The allocator closes a superblock without waiting for the directory
-  updates of the map pages programmed in it, which the specification
-  requires. A victim chosen in that window could find a live map page dead.
-  No test has shown it, because the update follows the program completion
-  by a few cycles and a victim's summary read takes longer.
 * The testbench checks both counts of every superblock only at the end of a
   garbage-collection test, with GC stopped, because it derives the expected
   counts from a read-back of every LBA.
