@@ -166,11 +166,11 @@ module cfl_alloc_count
       fetch_map_r    <= map_r;
     end
     if (fetch_valid_r) begin
-      update_op_r     <= fetch_op_r;
-      update_sb_r     <= fetch_sb_r;
-      update_amount_r <= fetch_amount_r;
-      update_map_r    <= fetch_map_r;
-      update_read_r   <= count_rdata;
+      update_op_r         <= fetch_op_r;
+      update_sb_r         <= fetch_sb_r;
+      update_amount_r     <= fetch_amount_r;
+      update_map_r        <= fetch_map_r;
+      update_read_r       <= count_rdata;
       // Decide the forwarding a cycle early, which keeps the compare off the add
       update_from_last_r  <= update_valid_r && (update_sb_r == fetch_sb_r);
       update_from_older_r <= last_valid_r && (last_sb_r == fetch_sb_r);

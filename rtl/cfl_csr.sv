@@ -81,6 +81,7 @@ module cfl_csr
     input logic                    i_evt_program_fail,
     input logic                    i_evt_erase_fail,
     input logic                    i_evt_read_fail,
+    input logic                    i_evt_gc_read_fail,
     input logic                    i_evt_retired,
     input logic                    i_evt_unknown_completion,
     input logic                    i_evt_stale_drop,
@@ -507,7 +508,7 @@ module cfl_csr
     event_amount[CNT_GC_CAS_FAILS] = PROG_UNITS_W'(i_evt_gc_cas_fail);
     event_amount[CNT_PROGRAM_FAILS] = PROG_UNITS_W'(i_evt_program_fail);
     event_amount[CNT_ERASE_FAILS] = PROG_UNITS_W'(i_evt_erase_fail);
-    event_amount[CNT_READ_FAILS] = PROG_UNITS_W'(i_evt_read_fail);
+    event_amount[CNT_READ_FAILS] = PROG_UNITS_W'(i_evt_read_fail) + PROG_UNITS_W'(i_evt_gc_read_fail);
     event_amount[CNT_RETIRED] = PROG_UNITS_W'(i_evt_retired);
     event_amount[CNT_UNKNOWN_COMPLETIONS] = PROG_UNITS_W'(i_evt_unknown_completion);
     event_amount[CNT_STALE_DROPS] = PROG_UNITS_W'(i_evt_stale_drop) + PROG_UNITS_W'(i_evt_stale_beat);

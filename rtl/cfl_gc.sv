@@ -110,6 +110,7 @@ module cfl_gc
     output logic o_evt_victim,
     output logic o_evt_relocation,
     output logic o_evt_cas_fail,
+    output logic o_evt_read_fail,
     output logic o_evt_map_loss_cleared
 );
 
@@ -251,6 +252,7 @@ module cfl_gc
       .i_map_loss            (i_map_loss),
       .o_evt_relocation      (o_evt_relocation),
       .o_evt_cas_fail        (o_evt_cas_fail),
+      .o_evt_read_fail       (o_evt_read_fail),
       .o_evt_map_loss_cleared(o_evt_map_loss_cleared)
   );
 

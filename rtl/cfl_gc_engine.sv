@@ -99,6 +99,7 @@ module cfl_gc_engine
     // Counter events
     output logic o_evt_relocation,
     output logic o_evt_cas_fail,
+    output logic o_evt_read_fail,
     output logic o_evt_map_loss_cleared
 );
 
@@ -565,6 +566,7 @@ module cfl_gc_engine
       .o_slot_wait      (read_slot_wait),
       .o_drained        (read_drained),
       .o_walk_lost      (walk_lost),
+      .o_evt_read_fail  (o_evt_read_fail),
       .i_page_valid     (page_valid),
       .o_page_ready     (page_ready),
       .i_page_ppa       (page_ppa),

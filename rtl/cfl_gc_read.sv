@@ -14,6 +14,7 @@ module cfl_gc_read
     output logic o_slot_wait,
     output logic o_drained,
     output logic o_walk_lost,
+    output logic o_evt_read_fail,
 
     // Plane pages with live units from a summary
     input  logic                                 i_page_valid,
@@ -439,6 +440,9 @@ module cfl_gc_read
 
   // Flag walked units that cannot be read, whose LBA is unknown
   assign o_walk_lost = step && done_entry.walk && done_fail[unit];
+
+  // Count every unit whose read failed, walked or relocated
+  assign o_evt_read_fail = step && done_fail[unit];
 
   assign o_relq_valid = live_pop || disp_relq;
   assign o_relq_tag = live_pop ? i_alloc_tag : done_entry.tag[unit];

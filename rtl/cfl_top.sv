@@ -150,6 +150,7 @@ module cfl_top
   logic                          evt_invalid;
   logic                          evt_integrity;
   logic                          evt_read_fail;
+  logic                          evt_gc_read_fail;
   logic                          evt_write_unit;
   logic                          evt_read_unit;
   logic                          evt_fallback_disabled;
@@ -714,6 +715,7 @@ module cfl_top
       .o_evt_victim          (evt_gc_victim),
       .o_evt_relocation      (evt_gc_relocation),
       .o_evt_cas_fail        (evt_gc_cas_fail),
+      .o_evt_read_fail       (evt_gc_read_fail),
       .o_evt_map_loss_cleared(evt_map_loss_cleared)
   );
 
@@ -779,6 +781,7 @@ module cfl_top
       .i_evt_program_fail      (evt_prog_fail),
       .i_evt_erase_fail        (evt_erase_fail),
       .i_evt_read_fail         (evt_read_fail),
+      .i_evt_gc_read_fail      (evt_gc_read_fail),
       .i_evt_retired           (evt_retired),
       .i_evt_unknown_completion(evt_unknown),
       .i_evt_stale_drop        (evt_stale),
