@@ -1126,13 +1126,11 @@ class CflEnv:
             "READ_FAILS": counts["read_fails"],
             "UNKNOWN_COMPLETIONS": self.unknown_completions,
             "STALE_DROPS": self.stale_drops,
-            "MAP_READS": (counts["map_reads"], counts["map_reads"] + counts["slot_reads"]),
+            "MAP_READS": counts["map_reads"],
             "RETIRED": len(self.nand.retired_sbs()),
         })
-        # The register table leaves open whether a slot read counts as a map read, so
-        # either count passes
-        programmed_pages = counts["map"] // self.geometry.map_page_units
-        expected["MAP_WRITEBACKS"] = (programmed_pages, self.writeback_frames)
+        # A slot read is no map read, and a writeback counts once its page has streamed out
+        expected["MAP_WRITEBACKS"] = self.writeback_frames
 
         # Relocations, each answered by exactly one CAS
         succeeded, failed, unknown = self.classify_relocations()

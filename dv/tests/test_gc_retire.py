@@ -157,8 +157,6 @@ async def gc_erase_fail_read_only(dut):
         if command.status != ST_OK:
             env.fail("FLUSH not OK while read-only")
         env.expect_status_bits = STATUS_READ_ONLY
-        erases = env.nand.counts["erases"]
-        env.counter_overrides["ERASES"] = (erases, erases + retirements)
         await env.finish()
         await env.check_superblock_counts()
     except Exception:
