@@ -59,12 +59,18 @@ def spread_exceeds(env, cold, base):
 
 
 class VictimLog:
-    """Victims in the order their summaries are read, each marked cold or not."""
+    """Victims in the order their summaries are read, each marked cold or not.
 
-    def __init__(self, env, cold):
+    A cold superblock counts as cold only until it is erased again, because it is then
+    reused for other data and can come back as an ordinary victim.
+    """
+
+    def __init__(self, env, cold, base):
         self.env = env
         self.cold = set(cold)
+        self.base = base
         self.order = []
+        self.visit = {}
         self.gc_reads = {}
         self.host_programs = []
         observer = GcObserver(env)
@@ -73,10 +79,14 @@ class VictimLog:
         env.nand.on_descriptor.append(self._descriptor)
 
     def _summary(self, sb):
-        self.order.append((self.env.cycle, sb, sb in self.cold))
+        cold = sb in self.cold and self.env.nand.erase_counts[sb] == self.base[sb]
+        self.visit[sb] = len(self.order)
+        self.order.append((self.env.cycle, sb, cold))
 
     def _gc_read(self, sb, lbas):
-        self.gc_reads[sb] = self.env.cycle
+        """Last GC read of each victim, by its place in the order."""
+        if sb in self.visit:
+            self.gc_reads[self.visit[sb]] = self.env.cycle
 
     def _descriptor(self, op):
         if program_has(op, pool=POOL_HOST):
@@ -99,7 +109,7 @@ async def gc_wear(dut):
         await env.configure(wl_limit=WL_LIMIT, wl_interval=1, gc_start=50, gc_stop=52)
         cold = await write_cold(env)
         base = {sb: env.nand.erase_counts[sb] for sb in cold}
-        victims = VictimLog(env, cold)
+        victims = VictimLog(env, cold, base)
 
         # Once the spread is above the limit for certain, each victim in turn can be a
         # wear-leveling move, so every cold superblock must move within a few victims. Until
@@ -160,7 +170,7 @@ async def gc_wear_pool_low(dut):
                             gc_stop=stop, gc_low=held_low)
         cold = await write_cold(env)
         base = {sb: env.nand.erase_counts[sb] for sb in cold}
-        victims = VictimLog(env, cold)
+        victims = VictimLog(env, cold, base)
 
         # Hot rounds with every ready high until the spread is above the limit for certain
         env.backpressure = Backpressure()
@@ -202,9 +212,10 @@ async def gc_wear_pool_low(dut):
 
         # Each move after at least WL_INTERVAL greedy victims, and host data programmed
         # throughout it
-        order = [entry for entry in victims.order if entry[0] >= high_from]
+        order = [(index, entry) for index, entry in enumerate(victims.order)
+                 if entry[0] >= high_from]
         greedy = interval
-        for cycle, sb, is_cold in order:
+        for index, (cycle, sb, is_cold) in order:
             if not is_cold:
                 greedy += 1
                 continue
@@ -212,7 +223,7 @@ async def gc_wear_pool_low(dut):
                 env.fail(f"wear-leveling move of superblock {sb} at cycle {cycle} after only "
                          f"{greedy} greedy victims, WL_INTERVAL is {interval}")
             greedy = 0
-            end = victims.gc_reads.get(sb)
+            end = victims.gc_reads.get(index)
             if end is None or end <= cycle:
                 env.fail(f"wear-leveling move of superblock {sb} read no unit")
             times = [time for time in victims.host_programs if cycle <= time <= end]
