@@ -785,48 +785,53 @@ long.
 
 Pacing runs on a placement credit. The credit is cleared when a victim is
 chosen and when it is released. While a victim is in progress, every unit
-placed in any stream adds to the credit or removes from it, by weights that
-depend on the victim. For a greedy victim with V live units of U data
-positions, the weights make GC free space as fast as the host uses it. For
-a wear-leveling move both weights are 1, so the host places about one unit
-for each unit moved, and a retirement victim leaves the credit at zero.
+placed in any stream adds to the credit or removes from it. For a greedy
+victim with V live units of U data positions, the weights make GC free space
+as fast as the host uses it. A wear-leveling move also counts its liveness
+checks (``gchk``), so that the host places about one unit for each unit
+moved over both phases of the move. A retirement victim leaves the credit at
+zero.
 
-=================================================== ========== ============
-Placed unit                                         Greedy     Wear leveling
-=================================================== ========== ============
-relocated data unit, in any stream                  ``-(U-V)`` -1
-unit of a forced writeback (``wbk_beat_t.forced``)  ``-(U-V)`` -1
-host data unit, map page unit written back on       +V         +1
-eviction, summary, pad
-=================================================== ========== ============
+====================================================================== ========== =============
+Event                                                                  Greedy     Wear leveling
+====================================================================== ========== =============
+relocated data unit placed, in any stream                              ``-(U-V)`` -1
+unit of a forced writeback (``wbk_beat_t.forced``) placed              ``-(U-V)`` -1
+any other unit placed (host data, map page written back, summary, pad) +V         +2
+liveness check of a data unit taken                                    0          -1
+====================================================================== ========== =============
+
+A wear-leveling move keeps its credit at zero while the pool holds more
+than ``GC_LOW`` superblocks.
 
 GC is active from the pool falling to ``GC_START`` until it rises to
 ``GC_STOP``, which includes the cycles between two victims. While GC is
 active, host placement waits whenever the credit is positive, and also
 whenever the pool holds ``GC_LOW`` or fewer superblocks, except during a
 wear-leveling move. While GC is stopped, host placement never waits on
-pacing.
+pacing. Map writebacks, summaries, pads and host units placed again after a
+program failure are never held.
 
 The credit alone cannot keep the pool level, because a data victim whose
 relocations dirty many segments causes more map writebacks than it frees,
 and a retirement victim frees nothing. The pool term then holds the host
 until the following victims, mostly nearly empty map superblocks, have
-repaid the deficit. The pool term applies between victims too, because the
-host stream could otherwise fill its open superblock in the gap and find the
-pool at the reserve. Because the host places a unit only while the pool
-holds more than ``GC_LOW`` superblocks, it takes a superblock with at least
-``GC_LOW + 1 = GC_RESERVE + 2 + M`` in the pool, less what the other
-streams take while the hold travels (a few cycles, at most one superblock
-each).
+repaid the deficit. It applies between victims too, so the host places a
+unit only while the pool holds more than ``GC_LOW`` superblocks and takes a
+superblock with at least ``GC_LOW + 1`` (``GC_RESERVE + 2 + M``) in the
+pool, less what the other streams take while the hold takes effect (a few
+cycles, in which each stream can take at most one superblock). The host
+stream therefore never waits for a free superblock while the reserve holds.
 
-A wear-leveling move starts only with more than ``GC_LOW`` superblocks in
-the pool and frees nothing until its release. Paced one for one, the host
-places at most about U units during the move and takes at most one
-superblock, the cold stream one and the map stream at most M, so the pool
-stays above the reserve whenever the host takes a superblock. The pool term
-would instead stop host writes for the rest of the move as soon as the host
-had filled one superblock. Map writebacks, summaries, pads and host units
-placed again after a program failure are never held.
+A wear-leveling move starts only while the pool holds more than ``GC_LOW``
+superblocks, and frees nothing until its release. The pool term would stop
+host writes for the rest of the move as soon as the host had used one
+superblock, so the move paces the host by its credit instead. Once the pool
+is at ``GC_LOW``, the host places at most about U more units during the
+move and so takes at most one more superblock. The cold stream takes at
+most one during the move and the map stream at most M, and whichever of
+them takes the pool to ``GC_LOW`` has used its share, so the host still
+finds more than ``GC_RESERVE`` superblocks when it takes one.
 
 A live data unit is read, placed in the GC stream (the cold stream for a
 wear-leveling move) and committed by CAS(LBA, old PPA -> new PPA). A live
