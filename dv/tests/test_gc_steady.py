@@ -7,10 +7,10 @@ from tb.gc_cases import early_gc, gc_env
 from tb.gc_traffic import GcObserver, PoolWatch, gc_traffic, spread_lbas
 from tb.traffic import test_seed, timeout_ns
 
-MAX_CYCLES = 2_000_000
+MAX_CYCLES = 3_000_000
 USED_AT_START = 8
 PER_SEGMENT = 48
-WRITE_UNITS = 9_000
+WRITE_UNITS = 13_000
 VICTIMS = 20
 HANG_CYCLES = 100_000
 

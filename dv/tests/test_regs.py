@@ -13,6 +13,7 @@ from model.encodings import (FOP_PROGRAM, FOP_READ, HOP_FLUSH, HOP_ILLEGAL, HOP_
                              HOP_UNMAP, HOP_WRITE, MSLOT_GC_SUMMARY_BASE, POOL_GC, POOL_HOST,
                              POOL_META, STATUS_NAMES, ST_INTEGRITY, ST_MEDIA_ERROR,
                              ST_READ_ONLY)
+from model.hmap_model import key_words
 from model.nand_model import Timing
 from tb.env import CLOCK_PERIOD_PS, Backpressure, CflEnv
 from tb.gc_traffic import program_has
@@ -882,10 +883,13 @@ async def regs_status_key_loaded(dut):
     findings = Findings(env)
     status = await read_status(env, watch)
     findings.check("key state after reset", 0, (status & STATUS_KEY_MASK) >> STATUS_KEY_SHIFT)
-    for index in range(8):
-        await access(env, watch, REG_KEY0 + 4 * index, env.rng.getrandbits(32))
-    await access(env, watch, REG_KEY_NONCE, env.rng.getrandbits(32))
+    key = env.rng.randbytes(32)
+    nonce = env.rng.getrandbits(32)
+    for index, word in enumerate(key_words(key)):
+        await access(env, watch, REG_KEY0 + 4 * index, word)
+    await access(env, watch, REG_KEY_NONCE, nonce)
     await access(env, watch, REG_CTRL, CTRL_ROTATE)
+    rotation = env.model.rotate(key, nonce)
     written = env.cycle
     states = set()
     while env.cycle - written < 5_000:
@@ -901,7 +905,7 @@ async def regs_status_key_loaded(dut):
     transfer = await access(env, watch, REG_GENERATION)
     findings.check("GENERATION after the first key load", 1, transfer.rdata)
     findings.close("key load")
-    env.model.key_loaded = True
+    env.model.rotation_done(rotation)
     env.expect_status_bits = KEY_LOADED << STATUS_KEY_SHIFT
     await env.run(HOP_WRITE, 0, 4)
     await env.finish()
