@@ -113,8 +113,12 @@ nohm_PARAMS ?= $(PARAMS_no_host_map)
 SIMS ?= $(SIM) verilator
 
 # The long garbage-collection tests run on the first simulator only, because
-# Verilator runs them several times slower
-FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target test_hmap_gc
+# Verilator runs them several times slower. So do the long host-held map tests,
+# to keep CI near half an hour, while test_hmap_basic and test_hmap_fallback run
+# on both.
+FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target test_hmap_gc test_hmap_race \
+  test_hmap_random test_hmap_reset test_hmap_rotate test_hmap_slots test_hmap_targets \
+  test_hmap_unmap test_hmap_unit
 sims_of = $(if $(filter $(FIRST_SIM_ONLY),$(1)),$(firstword $(SIMS)),$(SIMS))
 SEED ?= 1
 TEST_TIMEOUT ?= 3600
@@ -124,11 +128,12 @@ TEST_TIMEOUT ?= 3600
 EXTRA_SEED_MODULES ?= test_smoke test_reset
 EXTRA_SEEDS ?= 2 3 4
 SEED_RUNS := $(foreach module,$(EXTRA_SEED_MODULES),$(EXTRA_SEEDS:%=$(module)-seed%))
-# The GC cases of the 4-unit bench take over an hour together, so make test
-# leaves them out and make test-map4 runs them
-OUTSIDE_TEST ?= test_map4_gc test_map4_failures
-TESTS ?= $(top_MODULES) $(map_MODULES) $(filter-out $(OUTSIDE_TEST),$(map4_MODULES)) $(sha_MODULES) \
-  $(hmap_MODULES) $(nohm_MODULES) $(groups_MODULES) $(SEED_RUNS)
+# The GC cases of the 4-unit bench take over an hour together, and the write
+# target needs some 15 million cycles, so make test leaves them out. make
+# test-map4 and make test_write_target run them.
+OUTSIDE_TEST ?= test_map4_gc test_map4_failures test_write_target
+TESTS ?= $(filter-out $(OUTSIDE_TEST),$(top_MODULES) $(map_MODULES) $(map4_MODULES) \
+  $(sha_MODULES) $(hmap_MODULES) $(nohm_MODULES) $(groups_MODULES)) $(SEED_RUNS)
 
 # A run is a module, which takes SEED_<module> if set, else SEED, or a seed run
 module_of = $(firstword $(subst -seed, ,$(1)))
