@@ -21,7 +21,7 @@ include tools/tools.mk
 .PHONY: ci lint test test-top test-map test-map4 test-sha test-hmap test-nohm test-groups summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr
+MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap
 
 ci: lint test elab $(if $(strip $(MUTANT_UNITS)),mutants-ci)
 
@@ -250,9 +250,14 @@ mutants-ci:
 	bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 # Write amplification and pool level of the drive model at a geometry with the
-# product's map ratios, outside CI
-.PHONY: drive-model
+# product's map ratios, or at the test geometry on the write target's workload,
+# outside CI
+.PHONY: drive-model drive-model-test
 DRIVE_MODEL_ARGS ?=
 drive-model:
 	@echo "== drive model at the ratio geometry"
 	cd dv && $(PYTHON) -u -m model.drive_model --ratio $(DRIVE_MODEL_ARGS)
+
+drive-model-test:
+	@echo "== drive model at the test geometry"
+	cd dv && $(PYTHON) -u -m model.drive_model $(DRIVE_MODEL_ARGS)
