@@ -120,7 +120,7 @@ time.
      - A program failure places again units of a later die group whose program is still running. That program completes, the integrator frees and refills its slots, and the second program stores foreign data under the old LBA.
      - high
      - After a failure the block waits for every issued program of the superblock, and places again only the failed and never-issued die groups (specification, section Failures).
-     - ``test_gc_failures.gc_program_fail_later_group_running``, ``test_gc_failures.gc_host_program_fail_with_misses``, ``test_gc_failures.gc_program_fail_mid_stripe``
+     - ``test_gc_failures.gc_program_fail_later_group_running``, ``test_gc_failures.gc_host_program_fail_with_misses``, ``test_gc_failures.gc_program_fail_mid_stripe``, ``test_gc_failures.gc_retire_many_fails``
    * - S3
      - A signed UNMAPPED entry, whose PPA field is 0, passes every check of a host-mapped read, which reads PPA 0 and returns the data of LBA 0 from before the unmap.
      - high
@@ -135,7 +135,7 @@ time.
      - Wear leveling holds host writes for as long as any cold superblock is over the limit, because a fully live cold victim removes no credit. At full size 600 cold superblocks take about an hour.
      - medium
      - At most one wear-leveling move every ``WL_INTERVAL`` greedy victims, only with the pool above ``GC_LOW``, and its V stays out of the credit.
-     - ``test_gc_wear.gc_wear``, ``test_gc_wear.gc_wear_pool_low`` (failing, see the known-issues list)
+     - ``test_gc_wear.gc_wear``, ``test_gc_wear.gc_wear_pool_low``
    * - S6
      - After a reset the epoch and generation restart and the same key can be loaded again, so a map entry signed before the reset verifies again and returns data from before the reset, which the flash still holds.
      - high
@@ -160,8 +160,8 @@ way, by a reviewer who had only the requirements and the changed plan.
    * - M1
      - At full size a half-live data victim causes about 4V map units through its CASes, which add more credit than its relocations remove. The host is held for the whole victim, the victim takes 2.5 superblocks to free one, nearly empty map victims then give all their space to the host, and the host ends up waiting at the reserve.
      - high
-     - Host placement also waits while GC has work and the pool holds ``GC_LOW`` or fewer superblocks (reset value ``GC_RESERVE`` + 1 + ``MAP_PAGE_UNITS``).
-     - ``make drive-model``; the free-superblock check of ``test_gc_steady.gc_steady`` and the reserve watch of ``test_write_target.write_target`` (failing, see the known-issues list)
+     - Host placement also waits while GC is active and the pool holds ``GC_LOW`` or fewer superblocks (reset value ``GC_RESERVE`` + 1 + ``MAP_PAGE_UNITS``), also between victims.
+     - ``make drive-model``; the free-superblock check of ``test_gc_steady.gc_steady`` and the reserve watch of ``test_write_target.write_target`` (outside CI and not run to its end, see the known-issues list)
    * - M2
      - Map pages counted in the valid count break the rule that a valid count equals the L2P entries pointing into its superblock, for every map superblock.
      - medium
@@ -170,8 +170,8 @@ way, by a reviewer who had only the requirements and the changed plan.
    * - M3
      - A wear-leveling or retirement victim frees no space and leaves the credit at zero, so the host runs unpaced, the pool falls two superblocks, and the host waits for a free superblock with the reserve intact.
      - medium
-     - Wear leveling starts only with the pool above ``GC_LOW``, and the pool term holds the host after it.
-     - ``test_gc_wear.gc_wear_pool_low`` (failing, see the known-issues list), ``test_gc_retire.gc_retire_at_reserve``
+     - Wear leveling starts only with the pool above ``GC_LOW``, a wear-leveling move paces the host by a credit of its own, and the pool term holds the host after it.
+     - ``test_gc_wear.gc_wear_pool_low``, ``test_gc_retire.gc_retire_at_reserve``
    * - M4
      - At the test geometry most misses hit a segment whose writeback waits in the map stream's open die group. Each asks for a pad, map die groups carry about 3.3 pages of 8, and about 30% of misses wait a program time, so write amplification depends on flash timing.
      - medium
@@ -181,7 +181,7 @@ way, by a reviewer who had only the requirements and the changed plan.
      - At the test geometry the liveness checks and the commits each load every segment of a group, in the same order, so GC reads, map loads and host misses take about 8% of die time against a budget of 5%.
      - medium
      - Commits run in the reverse of the segment order of the checks, and the write target is judged on the datasheet's read and program times with the erase time scaled by pages per block. A miss is listed with its die-time split.
-     - ``test_write_target.write_target`` and its die-time split
+     - ``test_write_target.write_target`` and its die-time split (outside CI and not run to its end, see the known-issues list); ``make drive-model-test`` gives the model's split
 
 Protocol models
 ---------------

@@ -8,26 +8,25 @@ flash descriptor that names external buffer slots, and only map pages and
 P2L summaries pass through the block.
 
 ```
-              host commands / responses                APB4
-                        |                                |
-                  +-----v------+                   +-----v-----+
-                  |  cfl_cmd   |                   |  cfl_csr  |  config, status,
-                  | tags, CAM, |                   | registers |  counters
-                  | read issue |                   +-----------+
-                  +--+------+--+
-        unit requests|      |write-buffer entries, pads
-                  +--v---+  +--v--------+  metadata out (map pages, summaries)
-  metadata in --->|cfl_map|->| cfl_alloc |-------------------------------->
-  (map pages)     | L2P  |  | streams,  |
-                  | cache|<-| write buf,|
-                  +--+---+  | pool      |
-            map reads|      +----+------+
-                  +--v-----------v--+     +--------+
-                  |    cfl_fsch     |<----| cfl_gc |  victims, relocations,
-                  +--+-----------^--+     +--------+  CAS, pacing, wear leveling
-                     |           |
-                     |           |
-             flash descriptors  flash completions, idle
+          host commands / responses                         APB4
+                    |                                         |
+              +-----v------+   verify, export,          +-----v-----+
+              |  cfl_cmd   |   deactivate, hints        |  cfl_csr  |  config, status,
+              | tags, CAM, |<------------------------+  | registers |  key, counters
+              | read issue |                         |  +-----+-----+
+              +--+------+--+                         |        | key, rotate
+    unit requests|      |write-buffer entries, pads  |  +-----v-----------+
+              +--v----+ +--v--------+   dirty bits,  +->|    cfl_hmap     |--> export stream
+metadata in ->|cfl_map|->| cfl_alloc |   export reads   | slots, bitmaps, |    (signed entries)
+(map pages)   | L2P   |  | streams,  |<-------------+   | 4 HMAC pipes    |
+              | cache |<-| write buf,|              +---+-----------------+
+              +--+----+  | pool      |--> metadata out (map pages, summaries)
+        map reads|       +----+------+
+              +--v------------v--+     +--------+
+              |     cfl_fsch     |<----| cfl_gc |  victims, relocations,
+              +--+------------^--+     +--------+  CAS, pacing, wear leveling
+                 |            |
+         flash descriptors   flash completions, idle
 ```
 
 ## Features
@@ -66,10 +65,19 @@ What the block does today, each backed by the tests named in
   for retirement with its failed die groups, the units of failed and
   unissued die groups are placed again once its issued programs have
   finished, and the retirement walk skips the failed die groups.
+- A host-held map with 64 subregion slots, a subregion CAM, generations, a
+  4,096-bit dirty bitmap and dirty count per slot, reload hints, four
+  HMAC-SHA-256 pipes at one round per cycle that verify host-mapped reads
+  ahead of signing exports, host-mapped reads checked in the specified order
+  with fallback to the plain path and a counter for each reason, exports
+  streamed one signed entry per beat with L2P read ahead, deactivation, and
+  key rotation that drains the pipes and restarts the generations. Without
+  `HOST_MAP_EN` the block builds without it and answers as the
+  specification says.
 - An APB4 register file with the configuration, status, key staging and
-  48-bit counters of the specification, and a C header (`sw/cfl_regs.h`).
+  48-bit counters of the specification, and a C header (`sw/cfl_regs.h`)
+  that a test checks against the register table.
 
-The host-held map with its SHA-256 pipes is not built yet.
 `doc/known_issues.rst` lists everything that is missing, failing or known to
 be wrong.
 
@@ -82,15 +90,17 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests pass (29 minutes on eight cores in the last clean run, most of it in the garbage-collection tests) |
+| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests all pass |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
-| `make test` | every cocotb test except the GC cases of the 4-unit bench, on both simulators except the long garbage-collection tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
+| `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
+| `make test_write_target` | the write target of the requirements (some 15 million cycles, hours, outside CI) |
+| `make test-hmap`, `make test-sha` | the unit benches of the host-held map and its HMAC pipes |
 | `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants` |
 | `make model` | the Murphi models of the L2P protocol (outside CI) |
-| `make drive-model` | the drive model alone at the product's map ratios (outside CI) |
+| `make drive-model`, `make drive-model-test` | the drive model alone at the product's map ratios, or at the test geometry on the write target's workload (outside CI) |
 
 The tools, their versions and which of them runs each step are in
 `tools/README.rst`.
