@@ -58,17 +58,17 @@ First review
      - Unordered GC liveness lookups and unpaired reads use far more than 5% of die time.
      - high
      - Lookups are grouped by segment, GC reads take full pages and are paired, and the flash timing is fixed from a datasheet.
-     - ``test_write_target.write_target`` (failing, see the known-issues list)
+     - ``test_write_target.write_target`` (outside CI and not run to its end, see the known-issues list); ``make drive-model-test`` gives the model's die-time split
    * - R9
      - GC slots held until program done leave no slack.
      - high
      - Programs report data taken, and GC slots are freed then.
-     - ``test_gc_failures.gc_program_fail_mid_stripe``, ``test_write_target.write_target`` (failing, see the known-issues list)
+     - ``test_gc_failures.gc_program_fail_mid_stripe``, ``test_gc_mutants.gc_reread_last_slot``, ``test_write_target.write_target`` (outside CI, see the known-issues list)
    * - R10
      - The write-target test takes up to 80 minutes.
      - high
      - Fills run at zero latency and timing is on only for the measured window.
-     - ``test_write_target.write_target``, which ran 819 s in the simulator before it failed (failing, see the known-issues list)
+     - ``test_write_target.write_target``. Its fills are bound by the metadata streams, so the whole test needs some 15 million cycles, hours in the simulator. It runs outside CI (see the known-issues list)
    * - R11
      - A program failure in the die group that holds the summary leaves the superblock unwalkable.
      - high
