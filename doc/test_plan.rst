@@ -164,23 +164,32 @@ Running the tests
 ``make test`` runs the model unit tests and then every test module on its
 bench:
 
-======== ============================== =========== =============
-Bench    Modules                        Top level   Configuration
-======== ============================== =========== =============
-top      ``dv/tests/test_*.py`` except  ``cfl_top`` ``test``
-         ``test_map4_*``
-map      ``dv/map_tb/test_map*.py``     ``cfl_map`` ``test``
-map4     ``dv/tests/test_map4_*.py``    ``cfl_top`` ``map4``
-nohm     ``dv/tests/test_nohm_*.py``    ``cfl_top`` ``no_host_map``
-======== ============================== =========== =============
+====== ======================================== ================ ===============
+Bench  Modules                                  Top level        Configuration
+====== ======================================== ================ ===============
+top    ``dv/tests/test_*.py`` except the others ``cfl_top``      ``test``
+map    ``dv/map_tb/test_map*.py``               ``cfl_map``      ``test``
+map4   ``dv/tests/test_map4_*.py``              ``cfl_top``      ``map4``
+nohm   ``dv/tests/test_nohm_*.py``              ``cfl_top``      ``no_host_map``
+groups ``dv/tests/test_gc_mutants.py``          ``cfl_top``      ``groups``
+sha    ``dv/sha_tb/test_sha_*.py``              ``cfl_hmap_mac`` full size
+hmap   ``dv/hmap_tb/test_hmap*.py``             ``cfl_hmap``     full size
+====== ======================================== ================ ===============
 
-``make test`` leaves out ``test_map4_gc`` and ``test_map4_failures``
-(``OUTSIDE_TEST``), whose GC cases take over an hour together, so CI does
-not run them. ``make test-top``, ``make test-map``, ``make test-map4`` and ``make test-nohm``
-run one whole bench, and ``make test_gc_race`` runs one module. ``TESTCASE`` picks cases within a
-module. Every module runs on both simulators, except ``test_gc_*``,
-``test_map4_*``, ``test_write_target`` and ``test_hmap_gc``, which run on the first simulator
-only (``FIRST_SIM_ONLY``) because Verilator runs them several times slower.
+``make test`` leaves out ``test_map4_gc`` and ``test_map4_failures``,
+whose GC cases take over an hour together, and ``test_write_target``, which
+needs some 15 million cycles (``OUTSIDE_TEST``), so CI does not run them.
+``make test-<bench>`` runs one whole bench, and ``make test_gc_race`` runs
+one module. ``TESTCASE`` picks cases within a module. Every module runs on
+both simulators, except ``test_gc_*``, ``test_map4_*``,
+``test_write_target`` and the host-held map modules other than
+``test_hmap_basic`` and ``test_hmap_fallback``, which run on the first
+simulator only (``FIRST_SIM_ONLY``), because Verilator runs the GC tests
+several times slower and to keep CI near half an hour. The groups bench is
+the test geometry with 128 pages a block and 32 superblocks, so that a
+superblock holds two summary groups. The host-held map's unit bench runs
+with behavioral HMAC pipes of a shorter latency unless ``HMAP_MAC=rtl``
+is given.
 A run takes its seed from ``SEED_<module>`` if set, else from ``SEED`` (1).
 ``test_smoke`` and ``test_reset`` run once more from each seed in
 ``EXTRA_SEEDS`` (2, 3 and 4), in run folders named ``<module>-seed<N>``, so
@@ -374,7 +383,7 @@ These tests cover garbage collection, failures and the map stream.
 ======================================================== ================================================== ========================= ==========================
 Test                                                     Covers                                             Specification section     Finding or required case
 ======================================================== ================================================== ========================= ==========================
-``test_gc_steady.gc_steady``                             9,000 units of random commands over 48 LBAs in     Garbage collection and    Writes never stall while
+``test_gc_steady.gc_steady``                             13,000 units of random commands over 48 LBAs in     Garbage collection and    Writes never stall while
                                                          every segment, with GC started early and a ready   pacing, Placement         the reserve holds (R4, M1)
                                                          share of 80%. At least 20 victims must be walked.
                                                          The test fails if WRITEs are pending, no host data
