@@ -383,7 +383,7 @@ These tests cover garbage collection, failures and the map stream.
 ======================================================== ================================================== ========================= ==========================
 Test                                                     Covers                                             Specification section     Finding or required case
 ======================================================== ================================================== ========================= ==========================
-``test_gc_steady.gc_steady``                             13,000 units of random commands over 48 LBAs in     Garbage collection and    Writes never stall while
+``test_gc_steady.gc_steady``                             13,000 units of random commands over 48 LBAs in    Garbage collection and    Writes never stall while
                                                          every segment, with GC started early and a ready   pacing, Placement         the reserve holds (R4, M1)
                                                          share of 80%. At least 20 victims must be walked.
                                                          The test fails if WRITEs are pending, no host data
