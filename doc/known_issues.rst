@@ -84,6 +84,18 @@ Missed targets and timing
   still open.
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
+* The full-size design misses 360 MHz at the slow corner by 189.5 ps in
+  the netlist's own timing report (``make synth``), with 40 failing
+  endpoints, while the synthesis layout estimate meets the clock with 2 ps
+  to spare. This is the best of two attempts in this landing: the first
+  integrated run missed by 275.9 ps in the SHA-256 round constant lookup
+  and the valid-count forwarding, which were then registered a cycle early.
+  The remaining failing paths are the first round's h+K+W sum of each HMAC
+  pipe, which starts from the pipe's block select (-189.5 ps), and the
+  ready of the map's unit requests, which runs from the writeback table
+  into the state of the command unit's entries (-97.0 ps). The synthesis
+  run trades spare time for area and builds ripple-carry adders, so a
+  32-bit add takes most of a cycle.
 
 Weaknesses
 ----------

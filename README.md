@@ -109,13 +109,15 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +24.9 ps, no failing endpoint (worst path from the map's writeback table into its waiter list) | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +7 ps (same run) | `make synth` | no negative slack |
-| cells and registers at full size | 483,211 cells, 112,086 registers, 275 memory macros | `make synth` | |
-| random-write throughput and write amplification | not measured: the test stops in its second fill, before the window, because host writes wait for a free superblock with the pool at the reserve | `make test_write_target` | requirements, section Targets |
-| drive model's own prediction for the write target (test geometry, erase time scaled by pages per block) | write amplification 1.656, host throughput 88.6% of program bandwidth divided by write amplification | `make test_write_target` (printed at its start) | at least 95% |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -189.5 ps, 40 failing endpoints (first round of an HMAC pipe, and the map's unit request ready into the command unit) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +2 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 577,425 cells, 133,174 registers, 279 memory macros | `make synth` | |
+| host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
+| 4,096-entry export with host-mapped reads at half rate | 149,684 cycles | `make test_hmap_targets` | at most 160,000 cycles |
+| HMAC pipes alone, back to back | one MAC per 31.0 cycles over four pipes | `make test_sha_mac` | 32.5 cycles by the plan's budget |
+| random-write throughput and write amplification | not measured: the test needs some 15 million cycles and was not run to its end | `make test_write_target` | requirements, section Targets |
+| drive model's prediction for the write target (test geometry, erase time scaled by pages per block) | write amplification 4.60, host throughput 78.5% of program bandwidth divided by write amplification, die time 78.5% program, 4.2% read, 0.5% erase, 16.7% idle | `make drive-model-test` | at least 95% |
 | drive model at the product's ratios (8 dies, 4 planes, 16,384 segments of 32 entries, 4-unit map pages, 16 cached) | no steady state: write amplification 11.4 after 32,768 random writes, 32.7 after 65,536, then past 200, with the pool never below 10 and no host wait for a free superblock | `make drive-model DRIVE_MODEL_ARGS="--drive-writes 0.75 --window-writes 0.25"` | GC frees more than it writes |
-| host-mapped read rate, export time | not measured (no host-held map) | | requirements, section Targets |
 
 ## Documents
 
