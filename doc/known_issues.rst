@@ -22,7 +22,12 @@ do not fail the run.
   takes a beat in 60% of cycles, and the GC slots were all idle 84% to 89%
   of the time. Each race read of a buffered LBA pads the host stream's
   open die group, and the placement credit held the host in about 90% of
-  the cycles. No check of the test had failed when the watchdog fired.
+  the cycles. No check of the test had failed when the watchdog fired. A
+  run of this landing's design with the watchdog at 8,000,000 cycles had
+  accepted 17,173 commands by cycle 2,060,000, but fewer than 4,000 of its
+  7,000 traffic units were written by then, because the racing writes and
+  reads of the LBAs that GC reads take most of the host's share. It was
+  stopped there for time.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
   pages stream four times the beats. In the first 700,000 cycles the
