@@ -44,14 +44,21 @@ Tests outside CI
   test_write_target``. Its two fills run at zero flash latency but are
   bound by the metadata streams: at the test geometry a third of random
   writes miss the map cache, and each miss streams a 256-beat page in and
-  often one out. The second fill placed about 4,200 host units per million
-  cycles, so the whole test needs some 15 million cycles, which is hours
-  in the simulator. It was not run to its end in this landing. An earlier
-  run stopped in its second fill with the host waiting for a free
-  superblock. The cause was the padding of a full writeback table, which
-  placed each writeback in a die group of its own, and it is fixed. The
-  same seed then ran to cycle 2,300,000 with the pool never below 5 before
-  it was stopped for time.
+  often one out, so the whole test needs some 15 million cycles, which is
+  hours in the simulator. It was not run to its end in this landing. Its
+  last run stopped in the second fill with the host waiting for a free
+  superblock while the reserve held. The traced cause is the padding of a
+  full writeback table: while the table is full, every placed writeback is
+  padded at once, because the pages still streaming out keep the table
+  full, so each map page takes a die group of its own and the map stream
+  eats the pool. Padding only once no page is left to stream removed the
+  stall (the same seed ran to cycle 2,300,000 with the pool never below 5
+  before it was stopped for time), but with that change
+  ``test_gc_read_erase`` programs a map page whose entry of LBA 17567
+  points into a superblock that GC erased after the page was streamed out.
+  The segment had been changed again since, so the page is stale, but it
+  was not settled that such a page is never read, and the change was taken
+  out again. The stall is therefore still in the design.
 
 Missing features
 ----------------
