@@ -833,63 +833,36 @@ reaches ``GC_STOP`` with no victim in progress. If the pool is at or below
 
 A retirement victim is taken whenever one is queued, whether or not GC is
 active, and no other victim is chosen while one is queued. A victim is
-chosen only while none is in progress, and only after ``cfl_alloc`` has
-reported the release of the previous victim as counted, so that the
-wear-leveling gate and the stop level see the released superblock in the
-free pool level. The greedy victims since the
+chosen only while none is in progress, and only once the release of the
+previous victim shows in the free pool level. The greedy victims since the
 last wear-leveling move are counted from zero after reset, up to 255. Because a fully live cold superblock frees no space,
 wear leveling is limited this way so that it never holds host writes for
 long.
 
-Pacing runs on a placement credit. The credit is cleared when a victim is
-chosen and when it is released. While a victim is in progress, every unit
-placed in any stream adds to the credit or removes from it. For a greedy
-victim with V live units of U data positions, the weights make GC free space
-as fast as the host uses it. A wear-leveling move also counts its liveness
-checks (``gchk``), so that the host places about one unit for each unit
-moved over both phases of the move. A retirement victim leaves the credit at
-zero.
+Pacing runs on a placement credit. When a victim is chosen, the credit is
+cleared. While a greedy victim with V live units of U data positions is in
+progress, every unit placed in any stream adds V to the credit or removes
+``U - V``:
 
-====================================================================== ========== =============
-Event                                                                  Greedy     Wear leveling
-====================================================================== ========== =============
-relocated data unit placed, in any stream                              ``-(U-V)`` -1
-unit of a forced writeback (``wbk_beat_t.forced``) placed              ``-(U-V)`` -1
-any other unit placed (host data, map page written back, summary, pad) +V         +2
-liveness check of a data unit taken                                    0          -1
-====================================================================== ========== =============
+=================================================== ========================
+Placed unit                                         Credit
+=================================================== ========================
+relocated data unit, in any stream                  removes ``U - V``
+unit of a forced writeback (``wbk_beat_t.forced``)  removes ``U - V``
+host data unit, map page unit written back on       adds V
+eviction, summary, pad
+=================================================== ========================
 
-A wear-leveling move keeps its credit at zero while the pool holds more
-than ``GC_LOW`` superblocks.
-
-GC is active from the pool falling to ``GC_START`` until it rises to
-``GC_STOP``, which includes the cycles between two victims. While GC is
-active, host placement waits whenever the credit is positive, and also
-whenever the pool holds ``GC_LOW`` or fewer superblocks, except during a
-wear-leveling move. While GC is stopped, host placement never waits on
-pacing. Map writebacks, summaries, pads and host units placed again after a
-program failure are never held.
-
-The credit alone cannot keep the pool level, because a data victim whose
-relocations dirty many segments causes more map writebacks than it frees,
-and a retirement victim frees nothing. The pool term then holds the host
-until the following victims, mostly nearly empty map superblocks, have
-repaid the deficit. It applies between victims too, so the host places a
-unit only while the pool holds more than ``GC_LOW`` superblocks and takes a
-superblock with at least ``GC_LOW + 1`` (``GC_RESERVE + 2 + M``) in the
-pool, less what the other streams take while the hold takes effect (a few
-cycles, in which each stream can take at most one superblock). The host
-stream therefore never waits for a free superblock while the reserve holds.
-
-A wear-leveling move starts only while the pool holds more than ``GC_LOW``
-superblocks, and frees nothing until its release. The pool term would stop
-host writes for the rest of the move as soon as the host had used one
-superblock, so the move paces the host by its credit instead. Once the pool
-is at ``GC_LOW``, the host places at most about U more units during the
-move and so takes at most one more superblock. The cold stream takes at
-most one during the move and the map stream at most M, and whichever of
-them takes the pool to ``GC_LOW`` has used its share, so the host still
-finds more than ``GC_RESERVE`` superblocks when it takes one.
+A wear-leveling or retirement victim leaves the credit at zero. GC has work
+from the choice of a victim until its release. Host placement waits while
+GC has work and either the credit is positive or the pool holds ``GC_LOW``
+or fewer superblocks. The credit alone cannot keep the pool level, because
+a data victim whose relocations dirty many segments causes more map
+writebacks than it frees, and a wear-leveling or retirement victim frees
+nothing. The pool term then holds the host until the following victims,
+mostly nearly empty map superblocks, have repaid the deficit. Map
+writebacks, summaries, pads and host units placed again after a program
+failure are never held.
 
 A live data unit is read, placed in the GC stream (the cold stream for a
 wear-leveling move) and committed by CAS(LBA, old PPA -> new PPA). A live
@@ -1055,7 +1028,6 @@ count query (``vquery``)            cfl_gc         cfl_alloc      superblock
 count answer (``vanswer``,          cfl_alloc      cfl_gc         superblock, V
 no ready)
 free pool level (no ready)          cfl_alloc      cfl_gc         superblocks
-release counted (no ready)          cfl_alloc      cfl_gc         1 bit
 placement credit (no ready)         cfl_alloc      cfl_gc         units added and
                                                                   removed this cycle
 host hold                           cfl_gc         cfl_alloc      1 bit
@@ -1091,11 +1063,6 @@ time.
 valid-count and map page change that it accepted before the query, so the
 answer includes the change of the last CAS. The answer decides the release
 (section Garbage collection and pacing).
-
-``cfl_alloc`` asserts release counted for one cycle once the free pool
-level and the retired count include a release that it has taken. Only one
-release is outstanding at a time, and ``cfl_gc`` chooses no victim between
-the release handshake and the report, whatever the allocator's latency.
 
 ``cfl_gc`` mirrors every superblock's V from the reports of ``cfl_alloc``
 and keeps its two tournament trees from them and from the closed reports. A victim's summaries are read one unit at a time into
