@@ -820,7 +820,8 @@ Garbage collection and pacing
 
 GC starts when the free pool falls to ``GC_START`` and stops when it
 reaches ``GC_STOP`` with no victim in progress. If the pool is at or below
-``GC_START`` and at or above ``GC_STOP`` at once, GC is active. It takes one victim at a time, chosen in this order:
+``GC_START`` and at or above ``GC_STOP`` at once, GC is active. It takes one
+victim at a time, chosen in this order:
 
 1. a superblock marked for retirement,
 2. the least-erased CLOSED superblock (wear leveling), when the erase-count

@@ -12,6 +12,19 @@ The test cases below fail on the current design. They stay in the suite,
 and ``make test`` reports them apart from the other failures, so that they
 do not fail the run.
 
+* ``test_gc_wear.gc_wear_pool_low``: in its second phase the host places no
+  data for 2,414 of the 4,168 cycles of a wear-leveling move. The traced
+  cause: the move starts with the pool at ``GC_LOW`` + 1, the unpaced host
+  fills its open superblock and takes a new one, and the pool term then
+  holds the host at ``GC_LOW`` for the rest of the move. A pacing change
+  fixed it (the host held whenever GC is active, also between victims,
+  wear-leveling moves paced by a credit of their own, and the next victim
+  chosen only once the allocator has counted the last release, in place of
+  a fixed four-cycle wait), but with it
+  ``test_gc_failures.gc_host_program_fail_with_misses`` saw a host program
+  offered to a superblock 3,370 cycles after its failed program had been
+  reported, so the change was taken out again before this landing and the
+  cause of that program was not found.
 * ``test_gc_race.gc_race``: the test passes its 2,500,000-cycle watchdog
   with the design still making progress. The test starts GC with eight
   superblocks used, so GC runs without a break and its victims are nearly
@@ -78,14 +91,14 @@ Missed targets and timing
   of the program bandwidth divided by write amplification, against 95%,
   with die time 78.5% program, 4.2% read, 0.5% erase and 16.7% idle (erase
   time scaled by pages per block). The model's idle time comes from the 16
-  GC slots, which leave die groups of the GC stream waiting for reads. With
-  the host held while GC is active, the pool stays near ``GC_START``, so
-  the data that victims hold is nearly all the spare space and victims are
-  about three quarters live. In the part of the second fill that was run,
-  the design walked 74 victims and relocated 25,449 units where the model
-  had 41 and 14,664, and missed the map cache about twice as often, so the
-  measured write amplification is likely to miss the model's by more than
-  3%. The cause has not been looked into.
+  GC slots, which leave die groups of the GC stream waiting for reads, and
+  its victims are about three quarters live, because the pool stays near
+  ``GC_START`` and the free superblocks take most of the spare space. In a
+  partial run of the second fill with the pacing change described under
+  failing tests, the design walked 74 victims and relocated 25,449 units
+  where the model had 41 and 14,664, and missed the map cache about twice
+  as often, so the measured write amplification may miss the model's by
+  more than 3%. The cause has not been looked into.
 * At the product's map ratios (``make drive-model``), the drive model finds
   no steady state. After a sequential fill, write amplification is 11.4
   after 32,768 random writes and 32.7 after 65,536, and then passes 200,
@@ -127,6 +140,11 @@ Weaknesses
   a failed die group, so such a read costs only die time. Only
   ``gc_retire_many_fails`` allows such reads, and every other test flags a
   read of a failed page.
+* The victim choice waits four cycles after a release so that the released
+  superblock shows in the free pool level before the wear-leveling gate
+  reads it. It relies on the allocator counting a release within five
+  cycles. A slower count would make wear leveling stop without any other
+  effect.
 * The testbench checks both counts of every superblock only at the end of a
   garbage-collection test, with GC stopped, because it derives the expected
   counts from a read-back of every LBA.
