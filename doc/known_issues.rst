@@ -20,8 +20,8 @@ do not fail the run.
   fixed it (the host held whenever GC is active, also between victims,
   wear-leveling moves paced by a credit of their own, and the next victim
   chosen only once the allocator has counted the last release, in place of
-  a fixed four-cycle wait), but with it
-  ``test_gc_failures.gc_host_program_fail_with_misses`` saw a host program
+  a fixed four-cycle wait), but with it the case of ``test_gc_failures``
+  that fails a host program while map misses wait saw a host program
   offered to a superblock 3,370 cycles after its failed program had been
   reported, so the change was taken out again before this landing and the
   cause of that program was not found.
