@@ -120,7 +120,10 @@ Missed targets and timing
   ready of the map's unit requests, which runs from the writeback table
   into the state of the command unit's entries (-97.0 ps). The synthesis
   run trades spare time for area and builds ripple-carry adders, so a
-  32-bit add takes most of a cycle.
+  32-bit add takes most of a cycle. The run was made before the pacing
+  change and the padding change described above were taken back. Neither
+  touches the failing paths, and the design as landed was not synthesized
+  again.
 
 Weaknesses
 ----------

@@ -109,7 +109,7 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -189.5 ps, 40 failing endpoints (first round of an HMAC pipe, and the map's unit request ready into the command unit) | `make synth` | no negative slack |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -189.5 ps, 40 failing endpoints (first round of an HMAC pipe, and the map's unit request ready into the command unit), run before a pacing change in the collector and a padding change in the map were taken back | `make synth` | no negative slack |
 | worst setup slack, synthesis layout estimate | +2 ps (same run) | `make synth` | no negative slack |
 | cells and registers at full size | 577,425 cells, 133,174 registers, 279 memory macros | `make synth` | |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
