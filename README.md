@@ -90,7 +90,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests all pass |
+| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests all pass (58 minutes on eight cores in the last clean run, which was made before a pacing change and a padding change were taken back) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
