@@ -124,6 +124,7 @@ class NandModel:
         self.outbox = deque()
         self.paused = False
         self.stall_programs = False
+        self.stall_program_when = None
         self.fail_program_rules = []
         self.fail_erase_rules = []
         self.fail_read_units = set()
@@ -447,7 +448,9 @@ class NandModel:
                     if not self.die_queues[die]:
                         break
                     head = self.die_queues[die][0]
-                    if head.op == FOP_PROGRAM and self.stall_programs:
+                    if head.op == FOP_PROGRAM and (self.stall_programs or (
+                            self.stall_program_when is not None and
+                            self.stall_program_when(head))):
                         break
                     op = self.die_queues[die].popleft()
                     self._start(op)

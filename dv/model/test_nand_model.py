@@ -254,6 +254,20 @@ def test_program_failure_injection():
     assert harness.nand.counts["program_fails"] == 1
 
 
+
+def test_stall_holds_only_the_chosen_programs():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.erase(1, 0)
+    harness.drain()
+    harness.nand.stall_program_when = lambda op: op.die == 0
+    held = harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    other = harness.program(1, 0, 0, harness.host_units(1, 0, 8, first_slot=8))
+    assert completions(harness.drain()) == [(other, FCK_TAKEN, 1, 0), (other, FCK_DONE, 1, 0)]
+    harness.nand.stall_program_when = None
+    harness.nand.tick(harness.cycle)
+    assert completions(harness.drain()) == [(held, FCK_TAKEN, 1, 0), (held, FCK_DONE, 1, 0)]
+
 def test_timing_schedules_taken_and_done():
     scale = 0.001
     harness = Harness(Timing(scale))
