@@ -132,8 +132,8 @@ def queued_relocations(env):
 async def reread_into_last_slots(dut, name):
     """Two relocation die groups of one superblock fail together.
 
-    Programs are held back from a GC read on until GC stops reading, and until two
-    relocation programs of one superblock wait for the flash side. Both then fail, and
+    Relocation programs are held back from a GC read on until GC stops reading, and until
+    two relocation programs of one superblock wait for the flash side. Both then fail, and
     their DONEs come together once both have finished, so more units must be read again
     from their old PPAs than half the GC slots. GC reads the victim into the slots that
     the failed programs gave back meanwhile, so the last units read again take the last
@@ -153,14 +153,16 @@ async def reread_into_last_slots(dut, name):
         # that victims hold more live units than GC slots
         lbas = spread_lbas(env, PER_SEGMENT * env.geometry.units_per_sb // UNITS_PER_TEST_SB)
 
-        # Hold every program from a GC read on until GC stops reading. If GC stops
-        # with slots to spare, the programs are let go and the hold starts again at
-        # the next GC read.
+        # Hold relocation programs from a GC read on until GC stops reading. If GC
+        # stops with slots to spare, the programs are let go and the hold starts again
+        # at the next GC read. Host and map programs are not held, because a die
+        # runs its operations in order and takes at most two at a time, so held ones
+        # would keep the second relocation program from being issued.
         hold = {"armed": False, "since": None}
 
         def on_gc_read(sb, read_lbas):
             if hold["armed"] and hold["since"] is None:
-                env.nand.stall_programs = True
+                env.nand.stall_program_when = relocation_program
                 hold["since"] = env.cycle
         observer.on_gc_read.append(on_gc_read)
         written = await gc_traffic(env, lbas, WARM_UNITS)
@@ -183,14 +185,15 @@ async def reread_into_last_slots(dut, name):
             for op in queued:
                 by_sb.setdefault(op.beats[0].sb, []).append(op)
             in_target = max(by_sb.values(), key=len, default=[])
-            env.log.info("cycle %d: programs held for %d cycles from a GC read, %d of %d GC "
-                         "slots taken by the flash-side count, %d relocation programs waiting, "
-                         "%d of them in one superblock", env.cycle, env.cycle - hold["since"],
-                         len(watch.busy), GC_SLOTS, len(queued), len(in_target))
+            env.log.info("cycle %d: relocation programs held for %d cycles from a GC read, "
+                         "%d of %d GC slots taken by the flash-side count, %d relocation "
+                         "programs waiting, %d of them in one superblock", env.cycle,
+                         env.cycle - hold["since"], len(watch.busy), GC_SLOTS, len(queued),
+                         len(in_target))
             if len(in_target) >= FAILED_GROUPS:
                 break
             hold["armed"] = False
-            env.nand.stall_programs = False
+            env.nand.stall_program_when = None
         else:
             env.fail(f"never {FAILED_GROUPS} relocation programs of one superblock waiting in "
                      f"{ATTEMPTS} holds")
@@ -205,7 +208,7 @@ async def reread_into_last_slots(dut, name):
                 return True
             return False
         left = env.nand.fail_program_when(fails, count=len(in_target))
-        env.nand.stall_programs = False
+        env.nand.stall_program_when = None
         failed_at = env.cycle
         while left[0] and env.cycle - failed_at < STALL_LIMIT:
             await wait_cycles(100)
