@@ -1259,9 +1259,11 @@ writeback table entries:
   takes a writeback table entry in the same cycle, so a later miss to the
   evicted segment finds it there. With no free MSHR, no free waiter entry,
   no victim, or a dirty victim and a full writeback table, the request waits
-  in stage A and the pipeline stalls behind it. While the table is full, the
-  die group of every placed writeback is padded once, so the wait ends
-  after one program.
+  in stage A and the pipeline stalls behind it. While the table is full and
+  no writeback is left to stream out, the die group of every placed
+  writeback is padded once, so the wait ends after one program. A page
+  still to stream out is placed in the same die group, and padding before it
+  would give each writeback a die group of its own.
 
 A replayed waiter always proceeds as a hit. A replay is decided ahead of a
 request that waits in stage A, because that request may wait for the victim

@@ -237,16 +237,16 @@ module cfl_map_wbt
     end
   end
 
-  // Ask once for each placed writeback to be padded while a miss waits for
-  // a free entry. Misses to a segment under writeback read its slot and ask
-  // for nothing. The victim of GC waits on forced copies and on writebacks
-  // that a force found in flight, which are padded once no force is pending
-  // so that a run of forces shares die groups.
+  // Pad each placed writeback once while a miss waits for a free entry and
+  // no page is left to stream, which would fill the same die group. Misses
+  // to a segment under writeback read its slot. The victim of GC waits on
+  // forced copies and on writebacks that a force found in flight, padded
+  // once no force is pending so that a run of forces shares die groups.
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       pad_need[entry] = placed_r[entry] && !padded_r[entry] &&
           ((state_r[entry] == WBT_STREAM) || (state_r[entry] == WBT_OUT)) &&
-          (i_full_wait || (forced_r[entry] && i_force_pad));
+          ((i_full_wait && !active_r && (queue_count_r == '0)) || (forced_r[entry] && i_force_pad));
     end
   end
 
