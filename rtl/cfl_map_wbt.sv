@@ -105,6 +105,7 @@ module cfl_map_wbt
   logic       [           WBT_W:0]             copy_count;
 
   // Pad requests
+  logic                                        stream_idle;
   logic       [       ENTRIES-1:0]             pad_need;
   logic       [       ENTRIES-1:0]             pad_vector;
   logic       [         WBT_W-1:0]             pad_index;
@@ -238,15 +239,18 @@ module cfl_map_wbt
   end
 
   // Pad each placed writeback once while a miss waits for a free entry and
-  // no page is left to stream, which would fill the same die group. Misses
-  // to a segment under writeback read its slot. The victim of GC waits on
-  // forced copies and on writebacks that a force found in flight, padded
-  // once no force is pending so that a run of forces shares die groups.
+  // no page is left to stream. A page still to stream goes into the same die
+  // group, and padding ahead of it would give every page a die group of its
+  // own. Misses to a segment under writeback read its slot. The victim of GC
+  // waits on forced copies and on writebacks that a force found in flight,
+  // padded once no force is pending so that a run of forces shares die groups.
+  assign stream_idle = !active_r && (queue_count_r == '0);
+
   always_comb begin
     for (int entry = 0; entry < ENTRIES; entry++) begin
       pad_need[entry] = placed_r[entry] && !padded_r[entry] &&
           ((state_r[entry] == WBT_STREAM) || (state_r[entry] == WBT_OUT)) &&
-          ((i_full_wait && !active_r && (queue_count_r == '0)) || (forced_r[entry] && i_force_pad));
+          ((i_full_wait && stream_idle) || (forced_r[entry] && i_force_pad));
     end
   end
 
