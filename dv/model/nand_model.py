@@ -134,6 +134,7 @@ class NandModel:
         self.allowed_failed_reads = []
         self.summaries = {}
         self.map_pages = {}
+        self.data_programmed = set()
         self.frames = {}
         self.durable = {}
         self.erase_progress = {}
@@ -426,6 +427,15 @@ class NandModel:
             raise ValueError(f"unknown slot read fault {fault}")
         if fault is not None:
             self.failed_slot_reads.append((self.cycle, op.id, source, dest, fault))
+        elif op.epoch == self.epoch:
+            for unit, (_, content) in enumerate(writes):
+                where = f"{op.name()} slot {source} unit {unit}"
+                segment = self._page_segment(content[1])
+                if segment is not None:
+                    self._check_map_read(where, segment, unit, content[1])
+                elif any(L2P.unpack(word)["kind"] == L2P_MAPPED
+                         for beat in content[1] for word in split_beat(beat)):
+                    self.violation(f"{where}: the first MAPPED entry names no data unit")
         self.outbox.append(("min", dest, beats, op))
         self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_READ, last=1, fail=fail,
                                                 writes=writes), op, True))
@@ -538,36 +548,90 @@ class NandModel:
             if oob.lba != 0:
                 self.violation(f"{where}: PAD OOB with LBA {oob.lba}")
 
-    def _check_map_unit(self, where, segment, page_unit, beats):
+    def _map_entries(self, segment, page_unit, beats):
+        """(LBA, entry word) of every entry of one map page unit inside the user space."""
         geometry = self.geometry
         entries_per_unit = BEATS_PER_UNIT * 4
         for beat_index, beat in enumerate(beats):
             for word_index, word in enumerate(split_beat(beat)):
                 entry_index = page_unit * entries_per_unit + beat_index * 4 + word_index
-                if entry_index >= geometry.seg_entries:
-                    continue
-                lba = segment * geometry.seg_entries + entry_index
+                if entry_index < geometry.seg_entries:
+                    yield segment * geometry.seg_entries + entry_index, word
+
+    def _check_map_unit(self, where, segment, page_unit, beats):
+        """Check a map page unit as it is programmed.
+
+        The page holds the segment as it was when it was streamed out, and the segment may
+        have changed since, so a MAPPED entry need only name a unit that was programmed with
+        that LBA's data. The unit may have been erased since, because GC can move the LBA
+        and erase its old superblock before the page is programmed. Such a page is never
+        read, which _check_map_read checks.
+        """
+        for lba, word in self._map_entries(segment, page_unit, beats):
+            entry = L2P.unpack(word)
+            if entry["reserved"]:
+                self.violation(f"{where}: entry of LBA {lba} has reserved bits {word:#x}")
+            if lba >= self.geometry.user_lbas:
+                if word:
+                    self.violation(f"{where}: entry of LBA {lba} past the user space "
+                                   f"is {word:#x}")
+                continue
+            if entry["kind"] == L2P_UNMAPPED and entry["value"]:
+                self.violation(f"{where}: UNMAPPED entry of LBA {lba} with value {word:#x}")
+            elif entry["kind"] == L2P_BUFFERED and entry["value"] >= WB_ENTRIES:
+                self.violation(f"{where}: BUFFERED entry of LBA {lba} is {word:#x}")
+            elif entry["kind"] == L2P_MAPPED:
+                if (entry["value"], lba) not in self.data_programmed:
+                    self.violation(f"{where}: entry of LBA {lba} maps to "
+                                   f"{PPA.unpack(entry['value'])}, which was never "
+                                   f"programmed with that LBA's data")
+
+    def _check_map_read(self, where, segment, page_unit, beats):
+        """Check a map page unit that fills the cache, against the flash contents now.
+
+        A fill returns the segment's current entries, so every MAPPED entry must name a
+        unit that holds that LBA's data.
+        """
+        for lba, word in self._map_entries(segment, page_unit, beats):
+            entry = L2P.unpack(word)
+            if lba >= self.geometry.user_lbas or entry["kind"] != L2P_MAPPED:
+                continue
+            ppa = PPA.unpack(entry["value"])
+            record = self.unit_at(ppa["die"], ppa["plane"], ppa["sb"], ppa["page"],
+                                  ppa["unit"])
+            if record is None or record.oob.kind != OOB_DATA or record.oob.lba != lba:
+                found = "nothing" if record is None else \
+                    f"OOB kind {record.oob.kind} LBA {record.oob.lba}"
+                self.violation(f"{where}: entry of LBA {lba} maps to {ppa}, which holds "
+                               f"{found}")
+
+    def _check_map_fill(self, op, beat, unit, page_unit, record):
+        """A map read must fetch the newest programmed page of its segment."""
+        where = (f"{op.name()} sb={beat.sb} page={beat.page} plane={beat.plane} "
+                 f"unit={unit}")
+        if record.oob.kind != OOB_MAP:
+            self.violation(f"{where}: map read of a unit with OOB kind {record.oob.kind}")
+        segment = record.oob.lba
+        newest = self.map_pages.get(segment)
+        if newest is None or newest[0] != record.seq:
+            self.violation(f"{where}: map read of a page of segment {segment} with seq "
+                           f"{record.seq}, but the newest programmed page is {newest}")
+        self._check_map_read(where, segment, page_unit, record.content[1])
+
+    def _page_segment(self, beats):
+        """Segment of a streamed map page, from the unit that its first MAPPED entry names."""
+        for beat_index, beat in enumerate(beats):
+            for word_index, word in enumerate(split_beat(beat)):
                 entry = L2P.unpack(word)
-                if entry["reserved"]:
-                    self.violation(f"{where}: entry of LBA {lba} has reserved bits {word:#x}")
-                if lba >= geometry.user_lbas:
-                    if word:
-                        self.violation(f"{where}: entry of LBA {lba} past the user space "
-                                       f"is {word:#x}")
+                if entry["kind"] != L2P_MAPPED:
                     continue
-                if entry["kind"] == L2P_UNMAPPED and entry["value"]:
-                    self.violation(f"{where}: UNMAPPED entry of LBA {lba} with value {word:#x}")
-                elif entry["kind"] == L2P_BUFFERED and entry["value"] >= WB_ENTRIES:
-                    self.violation(f"{where}: BUFFERED entry of LBA {lba} is {word:#x}")
-                elif entry["kind"] == L2P_MAPPED:
-                    ppa = PPA.unpack(entry["value"])
-                    record = self.unit_at(ppa["die"], ppa["plane"], ppa["sb"], ppa["page"],
-                                          ppa["unit"])
-                    if record is None or record.oob.kind != OOB_DATA or record.oob.lba != lba:
-                        found = "nothing" if record is None else \
-                            f"OOB kind {record.oob.kind} LBA {record.oob.lba}"
-                        self.violation(f"{where}: entry of LBA {lba} maps to {ppa}, "
-                                       f"which holds {found}")
+                ppa = PPA.unpack(entry["value"])
+                record = self.unit_at(ppa["die"], ppa["plane"], ppa["sb"], ppa["page"],
+                                      ppa["unit"])
+                if record is None or record.oob.kind != OOB_DATA:
+                    return None
+                return record.oob.lba // self.geometry.seg_entries
+        return None
 
     def _finish(self, op):
         op.finished = True
@@ -604,8 +668,12 @@ class NandModel:
             for beat in op.beats:
                 records = []
                 for unit in range(UNITS_PER_PAGE):
-                    records.append(UnitRecord(next(contents), beat.oobs[unit], first.seq,
-                                              op.epoch))
+                    oob = beat.oobs[unit]
+                    records.append(UnitRecord(next(contents), oob, first.seq, op.epoch))
+                    if oob.kind == OOB_DATA and op.epoch == self.epoch:
+                        ppa = PPA.pack(sb=beat.sb, page=beat.page, die=beat.die,
+                                       plane=beat.plane, unit=unit)
+                        self.data_programmed.add((ppa, oob.lba))
                 self.block(beat.die, beat.plane, beat.sb).pages[beat.page] = records
         self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_DONE, last=1, fail=op.fail),
                             op, True))
@@ -692,6 +760,8 @@ class NandModel:
                 slot = beat.slots[unit]
                 if slot.pool == POOL_META and fail >> unit & 1:
                     continue
+                if slot.pool == POOL_META and op.map_read and op.epoch == self.epoch:
+                    self._check_map_fill(op, beat, unit, slot.index % UNITS_PER_PAGE, record)
                 if slot.pool == POOL_META:
                     meta_units.append((slot.index, content))
                 elif slot.pool == POOL_HOST and not fail >> unit & 1:
@@ -858,6 +928,7 @@ class NandModel:
         self.late_programs = []
         self.content_log = {}
         self.map_pages = {}
+        self.data_programmed = set()
         self.erase_progress = {}
         self.seqs_issued = set()
         self.die_last_seq = [0] * self.geometry.dies

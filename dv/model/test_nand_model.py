@@ -3,9 +3,10 @@
 import pytest
 
 from model.encodings import (FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_PROGRAM, FOP_READ,
-                             FOP_SLOT_READ, FOP_ZERO, L2P_MAPPED, OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY,
-                             POOL_HOST, POOL_META, TEST_GEOMETRY, BufferSlot, Descriptor, Oob,
-                             l2p_entry, summary_header, summary_word)
+                             FOP_SLOT_READ, FOP_ZERO, L2P_BUFFERED, L2P_MAPPED, OOB_DATA, OOB_MAP,
+                             OOB_PAD, OOB_SUMMARY, POOL_HOST, POOL_META, PPA, TEST_GEOMETRY,
+                             WB_ENTRIES, BufferSlot, Descriptor, Oob, l2p_entry, summary_header,
+                             summary_word)
 from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, PROGRAM_DRAIN_CYCLES,
                               READ_SINGLE_CYCLES,
                               TRANSFER_CYCLES_PER_PLANE,
@@ -241,6 +242,65 @@ def test_map_page_pointing_at_wrong_unit_fails():
     units += [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 7
     with pytest.raises(NandViolation, match="LBA 5 maps to"):
         harness.program(1, 0, 0, units)
+
+
+def program_map_page(harness, mslot, segment, entries, sb, page=0):
+    """Stream a map page into a writeback slot and program it on die 1 as unit 2 of plane 0."""
+    harness.nand.metadata_frame(mslot, map_page(entries))
+    units = [(BufferSlot(POOL_META, 19 * 4), Oob(OOB_PAD, 0))] * 8
+    units[2] = (BufferSlot(POOL_META, mslot * 4), Oob(OOB_MAP, segment))
+    harness.program(1, sb, page, units)
+    harness.drain()
+
+
+def test_stale_map_page_programs_but_is_never_read():
+    harness = Harness()
+    for die, sb in ((0, 0), (1, 1)):
+        harness.erase(die, sb)
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+
+    # The page points LBA 1 into superblock 0, which is erased before the page is programmed
+    entries = [0] * 1024
+    entries[1] = l2p_entry(L2P_MAPPED, PPA.pack(sb=0, page=0, die=0, plane=0, unit=1))
+    harness.erase(0, 0)
+    harness.drain()
+    program_map_page(harness, 8, 0, entries, sb=1)
+    assert harness.nand.counts["map"] == 1
+
+    # Reading it back, from flash or from its slot, is a fault
+    with pytest.raises(NandViolation, match="LBA 1 maps to"):
+        harness.read(1, 1, 0, 0, 0b0100, [BufferSlot(0, 0)] * 2 + [BufferSlot(POOL_META, 0),
+                                                                  BufferSlot(0, 0)])
+        harness.drain()
+    with pytest.raises(NandViolation, match="names no data unit"):
+        slot_read(harness, 1, 8)
+
+
+def test_map_page_naming_a_unit_never_programmed_fails():
+    harness = Harness()
+    harness.erase(1, 1)
+    harness.drain()
+    entries = [0] * 1024
+    entries[7] = l2p_entry(L2P_MAPPED, PPA.pack(sb=2, page=0, die=0, plane=0, unit=3))
+    with pytest.raises(NandViolation, match="never programmed with that LBA"):
+        program_map_page(harness, 8, 0, entries, sb=1)
+
+
+def test_map_read_of_a_superseded_page_fails():
+    harness = Harness()
+    harness.erase(1, 1)
+    harness.drain()
+    program_map_page(harness, 8, 3, [0] * 1024, sb=1, page=0)
+    program_map_page(harness, 9, 3, [0] * 1024, sb=1, page=1)
+    harness.read(1, 1, 1, 0, 0b0100, [BufferSlot(0, 0)] * 2 + [BufferSlot(POOL_META, 0),
+                                                              BufferSlot(0, 0)])
+    harness.drain()
+    with pytest.raises(NandViolation, match="newest programmed page"):
+        harness.read(1, 1, 0, 0, 0b0100, [BufferSlot(0, 0)] * 2 + [BufferSlot(POOL_META, 4),
+                                                                  BufferSlot(0, 0)])
+        harness.drain()
 
 
 def test_program_failure_injection():
@@ -482,7 +542,7 @@ def slot_read(harness, dest, source):
 
 def test_slot_read_answers_from_the_buffer_without_a_die():
     harness = Harness(Timing(0.001))
-    entries = [l2p_entry(L2P_MAPPED, 40 + index) for index in range(1024)]
+    entries = [l2p_entry(L2P_BUFFERED, index % WB_ENTRIES) for index in range(1024)]
     harness.nand.metadata_frame(10, map_page(entries))
     harness.erase(0, 0)
     harness.erase(0, 1)
@@ -505,7 +565,7 @@ def test_slot_read_answers_from_the_buffer_without_a_die():
 @pytest.mark.parametrize("mode, beats, fail", [("fail", 256, 0xF), ("missing", 255, 0)])
 def test_slot_read_fault_injection(mode, beats, fail):
     harness = Harness()
-    entries = [l2p_entry(L2P_MAPPED, 40 + index) for index in range(1024)]
+    entries = [l2p_entry(L2P_BUFFERED, index % WB_ENTRIES) for index in range(1024)]
     harness.nand.metadata_frame(10, map_page(entries))
     left = harness.nand.fault_slot_read_when(lambda op: True, mode)
     slot_read(harness, 3, 10)
