@@ -732,7 +732,8 @@ Anything that waits on a placed but unprogrammed unit asks for its die group
 to be padded, in whichever stream it is: a parked read, a flush, a
 superblock waiting to close, a GC victim waiting on the programs of its
 relocations or of a forced map writeback, and the map pipeline waiting for
-a free writeback table entry. A miss to a segment whose writeback waits
+a free writeback table entry once no writeback is left to stream out
+(section Map pipeline). A miss to a segment whose writeback waits
 for its program fills by SLOT_READ instead (section Map cache). A die group
 asked to be padded takes the units that are ready to be placed in its
 stream first, and pad units only while none is ready. Pad units have OOB
@@ -802,6 +803,19 @@ the directory is updated and no SLOT_READ of it is outstanding. At most one
 writeback of a segment is in flight, so a segment filled by a SLOT_READ and
 dirtied again is not chosen as a victim until its earlier writeback is
 done.
+
+A map page holds its segment as it was when it was streamed out, and it can
+be programmed after the segment has changed again. If GC moved an LBA of the
+segment in that time and erased the old superblock, the page is programmed
+with an entry that points into an erased superblock, and the directory
+points at it once it is done. Such a page is never read. The changed
+segment stays resident and dirty until the page is done, because a dirty
+slot is not a victim while its segment has a writeback in flight, and a
+slot whose forced copy is in flight is not a victim at all. Its next
+eviction writes the segment back again, and every later miss reads that
+newer page, from its slot until it is done and from flash after that. A
+map page READ or SLOT_READ therefore returns the segment's current entries,
+and every MAPPED entry in it points at a unit that holds that LBA's data.
 
 Replacement is exact LRU over the 16 cache slots. The recency order is
 updated, in the map pipeline's order, by every request that enters stage B

@@ -59,8 +59,12 @@ Every test checks the following as it runs:
   a writeback slot and a segment in range for MAP, a summary slot and its
   own superblock and group for SUMMARY, the pad slot for PAD), and that
   SUMMARY units lie at the summary offsets and nowhere else,
-* that every MAPPED entry of a written-back map page points at a unit whose
-  OOB is DATA of that LBA,
+* that every MAPPED entry of a written-back map page, as it is programmed,
+  points at a unit that was programmed with DATA of that LBA. The unit may
+  have been erased since the page was streamed out (section Map cache),
+* that a map page READ fetches the newest programmed page of its segment,
+  and that every MAPPED entry of a page that a map page READ or SLOT_READ
+  returns points at a unit whose OOB is DATA of that LBA,
 * that every frame on the metadata out stream goes to one writeback or
   summary slot with the length of its page, and that no metadata slot is
   streamed again before the program that carries its page has taken it,
