@@ -515,6 +515,18 @@ Test                                                     Covers                 
                                                          programs go on
 ``test_gc_slot_read.slot_read_partial_group``            The same with one eviction, whose writeback waits  Map cache, Metadata       M4, R3
                                                          alone in a partial die group                       streams
+``test_gc_map_reserve.gc_map_reserve``                   All 24,576 LBAs written in order in 256-unit       Placement, Map pipeline,  Writes never stall while
+                                                         writes, the first 64 units of each written twice,  Garbage collection and    the reserve holds (R4)
+                                                         so GC runs during the fill with victims about      pacing
+                                                         four fifths live. Then 1,000 single-unit writes
+                                                         at random LBAs, of which about a third miss the
+                                                         map cache and evict a dirty segment, so the
+                                                         writeback table stays full. From the start the
+                                                         ``write_target`` watch samples ``POOL`` every
+                                                         1,000 cycles and fails the test when a sample is
+                                                         at or below ``GC_RESERVE`` while a die group of
+                                                         accepted host units waits and no host data has
+                                                         been programmed for 20,000 cycles
 ``test_write_target.write_target``                       Write target, see below                            The flash model, Garbage  R8, R10
                                                                                                             collection and pacing
 ======================================================== ================================================== ========================= ==========================
