@@ -59,8 +59,12 @@ Every test checks the following as it runs:
   a writeback slot and a segment in range for MAP, a summary slot and its
   own superblock and group for SUMMARY, the pad slot for PAD), and that
   SUMMARY units lie at the summary offsets and nowhere else,
-* that every MAPPED entry of a written-back map page points at a unit whose
-  OOB is DATA of that LBA,
+* that every MAPPED entry of a written-back map page, as it is programmed,
+  points at a unit that was programmed with DATA of that LBA. The unit may
+  have been erased since the page was streamed out (section Map cache),
+* that a map page READ fetches the newest programmed page of its segment,
+  and that every MAPPED entry of a page that a map page READ or SLOT_READ
+  returns points at a unit whose OOB is DATA of that LBA,
 * that every frame on the metadata out stream goes to one writeback or
   summary slot with the length of its page, and that no metadata slot is
   streamed again before the program that carries its page has taken it,
@@ -511,6 +515,18 @@ Test                                                     Covers                 
                                                          programs go on
 ``test_gc_slot_read.slot_read_partial_group``            The same with one eviction, whose writeback waits  Map cache, Metadata       M4, R3
                                                          alone in a partial die group                       streams
+``test_gc_map_reserve.gc_map_reserve``                   All 24,576 LBAs written in order in 256-unit       Placement, Map pipeline,  Writes never stall while
+                                                         writes, the first 64 units of each written twice,  Garbage collection and    the reserve holds (R4)
+                                                         so GC runs during the fill with victims about      pacing
+                                                         four fifths live. Then 1,000 single-unit writes
+                                                         at random LBAs, of which about a third miss the
+                                                         map cache and evict a dirty segment, so the
+                                                         writeback table stays full. From the start the
+                                                         ``write_target`` watch samples ``POOL`` every
+                                                         1,000 cycles and fails the test when a sample is
+                                                         at or below ``GC_RESERVE`` while a die group of
+                                                         accepted host units waits and no host data has
+                                                         been programmed for 20,000 cycles
 ``test_write_target.write_target``                       Write target, see below                            The flash model, Garbage  R8, R10
                                                                                                             collection and pacing
 ======================================================== ================================================== ========================= ==========================
