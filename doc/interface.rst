@@ -834,36 +834,58 @@ victim at a time, chosen in this order:
 
 A retirement victim is taken whenever one is queued, whether or not GC is
 active, and no other victim is chosen while one is queued. A victim is
-chosen only while none is in progress, and only once the release of the
-previous victim shows in the free pool level. The greedy victims since the
+chosen only while none is in progress, and only after ``cfl_alloc`` has
+reported the release of the previous victim as counted, so that the
+wear-leveling gate and the stop level see the released superblock in the
+free pool level. The greedy victims since the
 last wear-leveling move are counted from zero after reset, up to 255. Because a fully live cold superblock frees no space,
 wear leveling is limited this way so that it never holds host writes for
 long.
 
-Pacing runs on a placement credit. When a victim is chosen, the credit is
-cleared. While a greedy victim with V live units of U data positions is in
-progress, every unit placed in any stream adds V to the credit or removes
-``U - V``:
+Pacing runs on a placement credit. The credit is cleared when a victim is
+chosen and when it is released. While a victim is in progress, every unit
+placed in any stream adds to the credit or removes from it, by weights that
+depend on the victim. For a greedy victim with V live units of U data
+positions, the weights make GC free space as fast as the host uses it. For
+a wear-leveling move both weights are 1, so the host places about one unit
+for each unit moved, and a retirement victim leaves the credit at zero.
 
-=================================================== ========================
-Placed unit                                         Credit
-=================================================== ========================
-relocated data unit, in any stream                  removes ``U - V``
-unit of a forced writeback (``wbk_beat_t.forced``)  removes ``U - V``
-host data unit, map page unit written back on       adds V
+=================================================== ========== ============
+Placed unit                                         Greedy     Wear leveling
+=================================================== ========== ============
+relocated data unit, in any stream                  ``-(U-V)`` -1
+unit of a forced writeback (``wbk_beat_t.forced``)  ``-(U-V)`` -1
+host data unit, map page unit written back on       +V         +1
 eviction, summary, pad
-=================================================== ========================
+=================================================== ========== ============
 
-A wear-leveling or retirement victim leaves the credit at zero. GC has work
-from the choice of a victim until its release. Host placement waits while
-GC has work and either the credit is positive or the pool holds ``GC_LOW``
-or fewer superblocks. The credit alone cannot keep the pool level, because
-a data victim whose relocations dirty many segments causes more map
-writebacks than it frees, and a wear-leveling or retirement victim frees
-nothing. The pool term then holds the host until the following victims,
-mostly nearly empty map superblocks, have repaid the deficit. Map
-writebacks, summaries, pads and host units placed again after a program
-failure are never held.
+GC is active from the pool falling to ``GC_START`` until it rises to
+``GC_STOP``, which includes the cycles between two victims. While GC is
+active, host placement waits whenever the credit is positive, and also
+whenever the pool holds ``GC_LOW`` or fewer superblocks, except during a
+wear-leveling move. While GC is stopped, host placement never waits on
+pacing.
+
+The credit alone cannot keep the pool level, because a data victim whose
+relocations dirty many segments causes more map writebacks than it frees,
+and a retirement victim frees nothing. The pool term then holds the host
+until the following victims, mostly nearly empty map superblocks, have
+repaid the deficit. The pool term applies between victims too, because the
+host stream could otherwise fill its open superblock in the gap and find the
+pool at the reserve. Because the host places a unit only while the pool
+holds more than ``GC_LOW`` superblocks, it takes a superblock with at least
+``GC_LOW + 1 = GC_RESERVE + 2 + M`` in the pool, less what the other
+streams take while the hold travels (a few cycles, at most one superblock
+each).
+
+A wear-leveling move starts only with more than ``GC_LOW`` superblocks in
+the pool and frees nothing until its release. Paced one for one, the host
+places at most about U units during the move and takes at most one
+superblock, the cold stream one and the map stream at most M, so the pool
+stays above the reserve whenever the host takes a superblock. The pool term
+would instead stop host writes for the rest of the move as soon as the host
+had filled one superblock. Map writebacks, summaries, pads and host units
+placed again after a program failure are never held.
 
 A live data unit is read, placed in the GC stream (the cold stream for a
 wear-leveling move) and committed by CAS(LBA, old PPA -> new PPA). A live
@@ -1029,6 +1051,7 @@ count query (``vquery``)            cfl_gc         cfl_alloc      superblock
 count answer (``vanswer``,          cfl_alloc      cfl_gc         superblock, V
 no ready)
 free pool level (no ready)          cfl_alloc      cfl_gc         superblocks
+release counted (no ready)          cfl_alloc      cfl_gc         1 bit
 placement credit (no ready)         cfl_alloc      cfl_gc         units added and
                                                                   removed this cycle
 host hold                           cfl_gc         cfl_alloc      1 bit
@@ -1064,6 +1087,11 @@ time.
 valid-count and map page change that it accepted before the query, so the
 answer includes the change of the last CAS. The answer decides the release
 (section Garbage collection and pacing).
+
+``cfl_alloc`` asserts release counted for one cycle once the free pool
+level and the retired count include a release that it has taken. Only one
+release is outstanding at a time, and ``cfl_gc`` chooses no victim between
+the release handshake and the report, whatever the allocator's latency.
 
 ``cfl_gc`` mirrors every superblock's V from the reports of ``cfl_alloc``
 and keeps its two tournament trees from them and from the closed reports. A victim's summaries are read one unit at a time into

@@ -46,6 +46,7 @@ module cfl_gc
     output logic                   o_release_valid,
     input  logic                   i_release_ready,
     output sb_release_t            o_release,
+    input  logic                   i_release_counted,
     output logic                   o_clear_count_valid,
     output logic        [SB_W-1:0] o_clear_count_sb,
 
@@ -157,6 +158,7 @@ module cfl_gc
       .i_free_count          (i_free_count),
       .i_credit_add          (i_credit_add),
       .i_credit_sub          (i_credit_sub),
+      .i_check_taken         (o_gchk_valid && i_gchk_ready),
       .o_gc_hold_host        (o_gc_hold_host),
       .o_gc_active           (o_gc_active),
       .o_victim_valid        (victim_valid),
@@ -168,6 +170,8 @@ module cfl_gc
       .o_retire_fail_group   (retire_fail_group),
       .i_victim_done         (victim_done),
       .i_engine_busy         (engine_busy),
+      .i_release_taken       (o_release_valid && i_release_ready),
+      .i_release_counted     (i_release_counted),
       .o_evt_victim          (o_evt_victim)
   );
 

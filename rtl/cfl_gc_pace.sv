@@ -11,13 +11,15 @@ module cfl_gc_pace
     // Victim choice and end
     input logic                i_choose,
     input logic                i_choose_greedy,
+    input logic                i_choose_wear,
     input logic [VCOUNT_W-1:0] i_choose_vcount,
     input logic                i_done,
 
     // Placements and pool
     input logic [CREDIT_ADD_W-1:0] i_credit_add,
     input logic [CREDIT_SUB_W-1:0] i_credit_sub,
-    input logic                    i_gc_work,
+    input logic                    i_check,
+    input logic                    i_gc_active,
     input logic [      POOL_W-1:0] i_free_count,
     input logic [        SB_W-1:0] i_gc_low,
 
@@ -30,12 +32,17 @@ module cfl_gc_pace
   localparam int DELTA_W = VCOUNT_W + CREDIT_ADD_W + 1;
   localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
 
+  logic                    victim_r;
   logic                    greedy_r;
-  logic [    VCOUNT_W-1:0] live_r;
-  logic [    VCOUNT_W-1:0] free_r;
+  logic                    wear_r;
+  logic [    VCOUNT_W-1:0] add_weight;
+  logic [    VCOUNT_W-1:0] sub_weight;
+  logic [    VCOUNT_W-1:0] add_weight_r;
+  logic [    VCOUNT_W-1:0] sub_weight_r;
   logic                    placed_valid_r;
   logic [CREDIT_ADD_W-1:0] placed_add_r;
   logic [CREDIT_SUB_W-1:0] placed_sub_r;
+  logic                    checked_r;
   logic                    delta_valid_r;
   logic [     DELTA_W-1:0] delta_r;
   logic [    CREDIT_W-1:0] credit_r;
@@ -46,17 +53,35 @@ module cfl_gc_pace
   logic                    pool_low;
   logic                    hold_r;
 
-  // Weigh a cycle's placements by the greedy victim's live and free units.
-  // The placement counts are registered first, because they arrive late in
-  // the cycle.
+  // Weigh a greedy victim's placements by its live and free units. A
+  // wear-leveling move weighs a placement two and takes one back for each
+  // unit checked and each unit moved, so that the host places about one unit
+  // for each unit moved, spread over both phases of the move. A retirement
+  // victim weighs nothing.
+  always_comb begin
+    add_weight = '0;
+    sub_weight = '0;
+    if (i_choose_greedy) begin
+      add_weight = i_choose_vcount;
+      sub_weight = (i_choose_vcount < DATA_UNITS_COUNT) ? DATA_UNITS_COUNT - i_choose_vcount : '0;
+    end else if (i_choose_wear) begin
+      add_weight = VCOUNT_W'(2);
+      sub_weight = VCOUNT_W'(1);
+    end
+  end
+
+  // Register the placement counts first, because they arrive late in the
+  // cycle
   always_ff @(posedge i_clk) begin
     if (i_choose) begin
-      live_r <= i_choose_vcount;
-      free_r <= (i_choose_vcount < DATA_UNITS_COUNT) ? DATA_UNITS_COUNT - i_choose_vcount : '0;
+      add_weight_r <= add_weight;
+      sub_weight_r <= sub_weight;
     end
     placed_add_r <= i_credit_add;
     placed_sub_r <= i_credit_sub;
-    delta_r <= DELTA_W'(live_r * placed_add_r) - DELTA_W'(free_r * placed_sub_r);
+    checked_r <= i_check;
+    delta_r <= DELTA_W'(add_weight_r * placed_add_r) - DELTA_W'(sub_weight_r * placed_sub_r) -
+        DELTA_W'(wear_r && checked_r);
   end
 
   // Stop the credit once it has passed a quarter of its range in the
@@ -71,28 +96,40 @@ module cfl_gc_pace
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      victim_r       <= 1'b0;
       greedy_r       <= 1'b0;
+      wear_r         <= 1'b0;
       placed_valid_r <= 1'b0;
       delta_valid_r  <= 1'b0;
       credit_r       <= '0;
       hold_r         <= 1'b0;
     end else begin
-      // Count only while a greedy victim is in progress
+      // Count only while a victim is in progress
       if (i_choose) begin
+        victim_r <= 1'b1;
         greedy_r <= i_choose_greedy;
+        wear_r   <= i_choose_wear;
       end else if (i_done) begin
+        victim_r <= 1'b0;
         greedy_r <= 1'b0;
+        wear_r   <= 1'b0;
       end
-      placed_valid_r <= greedy_r;
+      placed_valid_r <= victim_r;
       delta_valid_r  <= placed_valid_r;
 
-      if (i_choose || i_done) begin
+      // A wear-leveling move keeps the credit at zero while the pool is
+      // above GC_LOW, so it holds the host only once the pool is that low
+      if (i_choose || i_done || (wear_r && !pool_low)) begin
         credit_r <= '0;
-      end else if (delta_valid_r && greedy_r && !credit_stop) begin
+      end else if (delta_valid_r && victim_r && !credit_stop) begin
         credit_r <= credit_r + {{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r};
       end
 
-      hold_r <= i_gc_work && (credit_positive || pool_low);
+      // The pool term holds the host from GC start to GC stop, between
+      // victims too, so that the host stream never fills its superblock with
+      // the pool at GC_LOW or below. A wear-leveling move is paced by its
+      // credit alone.
+      hold_r <= i_gc_active && (credit_positive || (pool_low && !wear_r));
     end
   end
 
@@ -100,24 +137,45 @@ module cfl_gc_pace
 
 `ifndef SYNTHESIS
   a_credit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !greedy_r |-> credit_r == '0)
-  else $error("cfl_gc_pace: pacing credit moved with no greedy victim in progress");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !victim_r |-> credit_r == '0)
+  else $error("cfl_gc_pace: pacing credit moved with no victim in progress");
 
-  a_hold_needs_work :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> $past(i_gc_work))
-  else $error("cfl_gc_pace: host held while GC has no work");
+  a_retire_credit_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      victim_r && !greedy_r && !wear_r |-> credit_r == '0)
+  else $error("cfl_gc_pace: retirement victim moved the pacing credit");
 
-  a_credit_needs_greedy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold && !$past(
-      pool_low
+  a_hold_needs_gc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> $past(i_gc_active))
+  else $error("cfl_gc_pace: host held while GC is stopped");
+
+  a_pool_holds_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gc_active && pool_low && !wear_r |=> o_hold)
+  else $error("cfl_gc_pace: host not held with GC active and the pool at or below GC_LOW");
+
+  a_wear_credit_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold && $past(
+      wear_r
   ) |-> $past(
-      greedy_r
+      credit_positive
   ))
-  else $error("cfl_gc_pace: credit hold with no greedy victim");
+  else $error("cfl_gc_pace: wear-leveling move held the host with no credit");
+
+  a_wear_above_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wear_r && !pool_low |=> credit_r == '0)
+  else $error("cfl_gc_pace: wear-leveling credit kept with the pool above GC_LOW");
 
   a_choose_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_choose, i_done}))
-  else $error("cfl_gc_pace: unknown choice or end");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_choose, i_done, i_gc_active}
+  ))
+  else $error("cfl_gc_pace: unknown choice, end or GC state");
+
+  a_choose_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_choose |-> !(i_choose_greedy && i_choose_wear))
+  else $error("cfl_gc_pace: victim both greedy and wear leveling");
 
   a_choice_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -35,9 +35,10 @@ module cfl_gc_select
     input logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] i_sb_retire_fail_group,
     input logic [POOL_COUNT_W-1:0]               i_free_count,
 
-    // Pacing
+    // Pacing, with the liveness checks that a wear-leveling move counts
     input  logic [CREDIT_ADD_W-1:0] i_credit_add,
     input  logic [CREDIT_SUB_W-1:0] i_credit_sub,
+    input  logic                    i_check_taken,
     output logic                    o_gc_hold_host,
     output logic                    o_gc_active,
 
@@ -51,6 +52,8 @@ module cfl_gc_select
     output logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] o_retire_fail_group,
     input  logic                                  i_victim_done,
     input  logic                                  i_engine_busy,
+    input  logic                                  i_release_taken,
+    input  logic                                  i_release_counted,
     output logic                                  o_evt_victim
 );
 
@@ -61,11 +64,6 @@ module cfl_gc_select
   localparam int GREEDY_W = $bits(i_cfg.wl_interval);
   localparam int WALK_PUSHES = 2;
 
-  // The allocator counts a released superblock in its free count up to
-  // three cycles after the victim's done reaches this unit
-  localparam int RELEASE_SETTLE = 4;
-  localparam int SETTLE_W = $clog2(RELEASE_SETTLE + 1);
-
   // Superblock size in units, and the data units that exclude summaries
   localparam int UNITS = PAGES * DIES * PLANES * UNITS_PER_PAGE;
   localparam int SUMMARY_UNITS = (UNITS + SUMMARY_WORDS - 1) / SUMMARY_WORDS;
@@ -74,7 +72,7 @@ module cfl_gc_select
   localparam logic [OFFSET_W-1:0] UNITS_END = OFFSET_W'(UNITS);
 
   // Widen the pool count and the retire end to the internal widths
-  logic [POOL_W-1:0] free_count;
+  logic [  POOL_W-1:0] free_count;
   logic [OFFSET_W-1:0] retire_end;
   always_comb begin
     free_count = '0;
@@ -202,7 +200,7 @@ module cfl_gc_select
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] offer_fail_group_r;
   logic handover;
   logic in_progress_r;
-  logic [SETTLE_W-1:0] settle_r;
+  logic release_wait_r;
   logic evt_victim_r;
 
   assign o_sweep_done = !sweep_r;
@@ -400,10 +398,10 @@ module cfl_gc_select
 
   // Choose a victim kind. A root can name a superblock that has just left
   // CLOSED, so the probe checks the flag again and an empty probe starts the
-  // choice over. The next choice waits for the released victim to reach the
-  // free count, because the wear-leveling gate judges the pool with it.
+  // choice over. The next choice waits until the allocator counts the last
+  // release, because the wear-leveling gate and the stop level read the pool.
   assign choose_idle = !sweep_r && !in_progress_r && !offer_valid_r && !probe_valid_r &&
-      !lane_probe_r && !walk_probe_r && (settle_r == '0);
+      !lane_probe_r && !walk_probe_r && !release_wait_r;
 
   always_comb begin
     probe_load = 1'b0;
@@ -472,11 +470,13 @@ module cfl_gc_select
       .i_rst_n        (i_rst_n),
       .i_choose       (handover),
       .i_choose_greedy(offer_kind_r == KIND_GREEDY),
+      .i_choose_wear  (offer_kind_r == KIND_WEAR),
       .i_choose_vcount(offer_vcount_r),
       .i_done         (i_victim_done),
       .i_credit_add   (i_credit_add),
       .i_credit_sub   (i_credit_sub),
-      .i_gc_work      (offer_valid_r || i_engine_busy),
+      .i_check        (i_check_taken),
+      .i_gc_active    (gc_active_r),
       .i_free_count   (free_count),
       .i_gc_low       (i_cfg.gc_low),
       .o_hold         (o_gc_hold_host)
@@ -505,7 +505,7 @@ module cfl_gc_select
       probe_valid_r  <= 1'b0;
       offer_valid_r  <= 1'b0;
       in_progress_r  <= 1'b0;
-      settle_r       <= '0;
+      release_wait_r <= 1'b0;
       evt_victim_r   <= 1'b0;
     end else begin
       // Sweep
@@ -566,12 +566,8 @@ module cfl_gc_select
       end else if (i_victim_done) begin
         in_progress_r <= 1'b0;
       end
-      if (i_victim_done) begin
-        settle_r <= SETTLE_W'(RELEASE_SETTLE);
-      end else if (settle_r != '0) begin
-        settle_r <= settle_r - 1'b1;
-      end
-      evt_victim_r <= handover;
+      release_wait_r <= (release_wait_r || i_release_taken) && !i_release_counted;
+      evt_victim_r   <= handover;
     end
   end
 
@@ -698,6 +694,25 @@ module cfl_gc_select
   a_done_in_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_done |-> in_progress_r)
   else $error("cfl_gc_select: victim done with no victim in progress");
+
+  a_busy_in_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_engine_busy |-> in_progress_r)
+  else $error("cfl_gc_select: victim engine busy with no victim in progress");
+
+  // Releases
+  a_release_in_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_taken |-> in_progress_r && !release_wait_r)
+  else $error("cfl_gc_select: release taken with no victim in progress");
+
+  a_counted_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_counted |-> release_wait_r || i_release_taken)
+  else $error("cfl_gc_select: release counted that was never taken");
+
+  a_choice_after_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_load |-> !release_wait_r)
+  else $error("cfl_gc_select: victim chosen before the last release was counted");
 
   // A queued walk waits at most for one probe
   a_walk_progress :

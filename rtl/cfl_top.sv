@@ -232,6 +232,7 @@ module cfl_top
   logic                          release_valid;
   logic                          release_ready;
   sb_release_t                   release_sb;
+  logic                          release_counted;
   logic                          clear_count_valid;
   logic        [       SB_W-1:0] clear_count_sb;
   logic                          gc_active;
@@ -561,6 +562,7 @@ module cfl_top
       .i_release_valid       (release_valid),
       .o_release_ready       (release_ready),
       .i_release             (release_sb),
+      .o_release_counted     (release_counted),
       .i_clear_count_valid   (clear_count_valid),
       .i_clear_count_sb      (clear_count_sb),
       .o_evt_prog_gc         (evt_prog_gc)
@@ -661,6 +663,7 @@ module cfl_top
       .o_release_valid       (release_valid),
       .i_release_ready       (release_ready),
       .o_release             (release_sb),
+      .i_release_counted     (release_counted),
       .o_clear_count_valid   (clear_count_valid),
       .o_clear_count_sb      (clear_count_sb),
       .o_vquery_valid        (vquery_valid),

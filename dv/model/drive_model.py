@@ -420,11 +420,27 @@ class DriveModel:
     def _host_held(self):
         if not self._gc_has_work():
             return False
-        return self.credit > 0 or len(self.pool) <= self.settings.gc_low
+        if self.credit > 0:
+            return True
+
+        # A wear-leveling move is paced by its credit alone
+        victim = self.victim
+        if victim is not None and not victim.greedy:
+            return False
+        return len(self.pool) <= self.settings.gc_low
+
+    def _wear_credit(self, change):
+        """A wear-leveling move adds two for each unit placed and removes one for each unit
+        checked or moved, and keeps the credit at zero while the pool is above GC_LOW."""
+        if len(self.pool) > self.settings.gc_low:
+            self.credit = 0
+        else:
+            self.credit += change
 
     def _gc_has_work(self):
-        # GC has work from a victim's choice until its release
-        return self.victim is not None
+        # GC has work from the pool falling to GC_START until it rises to GC_STOP, between
+        # victims too, so that the host cannot fill its superblock in a gap
+        return self.gc_active
 
     def _place_host(self):
         # Placing can open a superblock, which can start GC and come back here
@@ -522,6 +538,8 @@ class DriveModel:
                 self.credit -= self.data_units - victim.value
             else:
                 self.credit += victim.value
+        elif victim is not None:
+            self._wear_credit(-1 if relocation else 2)
         if victim is not None and (relocation or stream.index in (GC, COLD)):
             self.counters["gc_written_units"] += 1
 
@@ -933,6 +951,8 @@ class DriveModel:
                     return
             else:
                 self._reference(segment, dirty=False)
+                if not victim.greedy:
+                    self._wear_credit(-1)
                 if self.l2p[key] == base + offset:
                     group.live.append(offset)
             checks.popleft()
@@ -1088,6 +1108,7 @@ class DriveModel:
         self.state[sb] = SB_FREE
         self.pool.append(sb)
         self.victim = None
+        self.credit = 0
         self._ensure_erase_ahead()
         self._check_gc()
         self._place_host()

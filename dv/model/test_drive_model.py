@@ -150,6 +150,7 @@ def test_pacing_holds_host_placement_while_credit_is_positive():
     model = DriveModel()
     model.drain()
     closed_superblocks(model, {30: 311})
+    model.gc_active = True
     model._choose_victim()
     victim = model.victim
     assert model._gc_has_work()
@@ -273,6 +274,7 @@ def test_pool_term_holds_the_host_while_gc_has_work():
     model = DriveModel()
     model.drain()
     closed_superblocks(model, {30: 311})
+    model.gc_active = True
     model._choose_victim()
     model.credit = -1000
     while len(model.pool) > model.settings.gc_low:
@@ -280,6 +282,58 @@ def test_pool_term_holds_the_host_while_gc_has_work():
     assert model._gc_has_work() and model._host_held()
     model.pool.append(62)
     assert not model._host_held()
+
+
+def test_pool_term_holds_the_host_between_victims():
+    model = DriveModel()
+    model.drain()
+    model.gc_active = True
+    while len(model.pool) > model.settings.gc_low:
+        model.pool.pop()
+    assert model.victim is None
+    assert model._gc_has_work() and model._host_held()
+    model.gc_active = False
+    assert not model._host_held()
+
+
+def test_release_clears_the_credit():
+    model = DriveModel()
+    model.drain()
+    closed_superblocks(model, {30: 0})
+    model.gc_active = True
+    model._choose_victim()
+    model._place(HOST, K_HOST, 0, 0)
+    assert model.credit == 0
+    model.credit = 5
+    model._release(model.victim)
+    assert model.credit == 0 and model.victim is None
+
+
+def test_wear_leveling_move_holds_the_host_only_at_or_below_gc_low():
+    settings = Settings(wl_limit=0, wl_interval=0)
+    model = DriveModel(settings=settings)
+    model.drain()
+    closed_superblocks(model, {20: 10, 21: model.data_units})
+    model.erase_count[20] = 3
+    model.max_erase_count = 3
+    model.gc_active = True
+    model._choose_victim()
+    victim = model.victim
+    assert victim.sb == 21 and not victim.greedy
+
+    # Above GC_LOW the credit stays at zero and nothing holds the host
+    model._place(HOST, K_HOST, 0, 0)
+    assert model.credit == 0 and not model._host_held()
+
+    # At GC_LOW a host unit adds two, and each unit checked or moved removes one
+    while len(model.pool) > model.settings.gc_low:
+        model.pool.pop()
+    model._place(HOST, K_HOST, 1, 1)
+    assert model.credit == 2 and model._host_held()
+    model._wear_credit(-1)
+    assert model.credit == 1 and model._host_held()
+    model._place(COLD, K_RELOC, 2, 21 * model.units_per_sb)
+    assert model.credit == 0 and not model._host_held()
 
 
 def test_forced_map_pages_pay_off_the_credit():
