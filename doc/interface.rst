@@ -950,6 +950,17 @@ generation exhausted         EXPORT completes with ROTATE_KEY until the next
                              key load.
 ============================ =================================================
 
+A program failure reaches ``cfl_alloc`` a few cycles after its DONE has been
+accepted. Die groups of the superblock that ``cfl_alloc`` has handed to
+``cfl_fsch`` by then are still programmed in their die's order, and their
+units keep their PPAs if the programs succeed. Such a program can wait
+behind the reads of its die for as long as the class order of section
+Descriptors lets them pass, so its delay after the DONE has no bound in
+cycles. At most ``DIES + 4`` programs of the superblock are offered after
+the DONE of its failed program: the die group queued in ``cfl_fsch`` for
+each die, the one in transfer from ``cfl_alloc``, and up to three that
+``cfl_alloc`` hands on before the failure reaches it.
+
 Reset
 -----
 

@@ -72,12 +72,12 @@ Every test checks the following as it runs:
   valid is high in reset, that ``o_fcomp_ready`` stays high after the sweep,
   and that no descriptor is offered before ``i_flash_idle`` has been seen
   high after a reset,
-* that no superblock gets a PROGRAM offered more than 2,000 cycles after a
-  failed program of it was reported and that it is never erased again, and
-  that after a failed erase nothing is programmed in its superblock and no
-  die that the failing erase round reached is erased again. A descriptor
-  offered before a failure was reported may still go out, because a valid
-  must hold until its transfer,
+* that no superblock gets more than ``DIES + 4`` PROGRAMs offered after a
+  failed program of it was reported, however late they come, and that it is
+  never erased again, and that after a failed erase nothing is programmed in
+  its superblock and no die that the failing erase round reached is erased
+  again. A descriptor offered before a failure was reported may still go
+  out, because a valid must hold until its transfer,
 * that no page whose program failed is read, except a failed die group
   that a retire report cannot list. Such a read returns failing units, which
   count as read failures, the test goes on, and the read fails the test at

@@ -26,9 +26,9 @@ TRANSFER_CYCLES_PER_PLANE = 8_844
 
 DIE_TIME_KINDS = ("program", "read", "erase")
 
-# Programs of a failed superblock that the block had queued may still leave this long
-# after the failure is reported
-PROGRAM_DRAIN_CYCLES = 2_000
+# Die groups of a failed superblock that the block may still offer after the failure is
+# reported, beyond the number of dies (section Failures of the specification)
+LATE_GROUPS_BEYOND_DIES = 4
 SUMMARY_READ_SLOTS = (20, 21)
 
 
@@ -150,6 +150,7 @@ class NandModel:
         self.host_read_records = set()
         self.failed_page_reads = []
         self.late_programs = []
+        self.late_groups = {}
         self.content_log = {}
         self.on_descriptor = []
         self.on_final = []
@@ -257,14 +258,17 @@ class NandModel:
             if op.op == FOP_ERASE:
                 self.violation(f"{op.name()} of superblock {first.sb}, retired by a failed "
                                f"program")
-            if op.op == FOP_PROGRAM and op.issued > reported + PROGRAM_DRAIN_CYCLES:
-                self.violation(f"{op.name()} of superblock {first.sb} offered "
-                               f"{op.issued - reported} cycles after its failed program was "
-                               f"reported")
             if op.op == FOP_PROGRAM:
                 self.late_programs.append(f"cycle {op.issued}: {op.name()} of superblock "
                                           f"{first.sb} page {first.page}, failure reported at "
                                           f"cycle {reported}")
+                late = self.late_groups.get(first.sb, 0) + 1
+                self.late_groups[first.sb] = late
+                if late > self.late_group_limit():
+                    self.violation(f"{op.name()} of superblock {first.sb} page {first.page} is "
+                                   f"program {late} offered after its failed program was "
+                                   f"reported at cycle {reported}, over the limit of "
+                                   f"{self.late_group_limit()}")
 
         if op.op == FOP_PROGRAM:
             if len(beats) != geometry.planes:
@@ -818,6 +822,10 @@ class NandModel:
     def outstanding(self):
         return len(self.in_flight)
 
+    def late_group_limit(self):
+        """Die groups of a superblock that may still be offered after its failed program."""
+        return self.geometry.dies + LATE_GROUPS_BEYOND_DIES
+
     def retired_sbs(self):
         """Superblocks that failed a program or an erase since the last reset."""
         return set(self.failed_program_sbs) | set(self.failed_erase_sbs)
@@ -856,6 +864,7 @@ class NandModel:
         self.host_read_records = set()
         self.failed_page_reads = []
         self.late_programs = []
+        self.late_groups = {}
         self.content_log = {}
         self.map_pages = {}
         self.erase_progress = {}

@@ -6,7 +6,7 @@ from model.encodings import (FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_PROGR
                              FOP_SLOT_READ, FOP_ZERO, L2P_MAPPED, OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY,
                              POOL_HOST, POOL_META, TEST_GEOMETRY, BufferSlot, Descriptor, Oob,
                              l2p_entry, summary_header, summary_word)
-from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, PROGRAM_DRAIN_CYCLES,
+from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, LATE_GROUPS_BEYOND_DIES,
                               READ_SINGLE_CYCLES,
                               TRANSFER_CYCLES_PER_PLANE,
                               NandModel, NandViolation, Timing)
@@ -360,17 +360,20 @@ def test_program_after_a_reported_failure_fails():
     assert items[-1][3] == 1
     assert harness.nand.retired_sbs() == {5}
 
-    # Reads of the programmed die group are allowed, and a program the block had queued
-    # may still leave for a while, but not a program long after the report
+    # Reads of the programmed die group are allowed, and the die groups the block had
+    # queued may still leave however late, but not one more
     harness.cycle = 10
     harness.read(0, 5, 0, 0, 1, [BufferSlot(POOL_HOST, 9)] * 4)
     harness.drain()
-    harness.program(0, 5, 1, harness.host_units(0, 1, 16))
-    harness.drain()
-    assert len(harness.nand.late_programs) == 1
-    harness.cycle = 10 + PROGRAM_DRAIN_CYCLES
+    limit = harness.nand.late_group_limit()
+    assert limit == harness.nand.geometry.dies + LATE_GROUPS_BEYOND_DIES
+    for page in range(1, limit + 1):
+        harness.cycle = 10 + 100_000 * page
+        harness.program(0, 5, page, harness.host_units(0, page, 8 + 8 * page))
+        harness.drain()
+    assert len(harness.nand.late_programs) == limit
     with pytest.raises(NandViolation, match="after its failed program"):
-        harness.program(0, 5, 2, harness.host_units(0, 2, 24))
+        harness.program(0, 5, limit + 1, harness.host_units(0, limit + 1, 16 + 8 * limit))
 
 
 def test_erase_of_a_retired_superblock_fails():
