@@ -134,8 +134,8 @@ time.
    * - S5
      - Wear leveling holds host writes for as long as any cold superblock is over the limit, because a fully live cold victim removes no credit. At full size 600 cold superblocks take about an hour.
      - medium
-     - At most one wear-leveling move every ``WL_INTERVAL`` greedy victims, only with the pool above ``GC_LOW``, and its V stays out of the credit.
-     - ``test_gc_wear.gc_wear``, ``test_gc_wear.gc_wear_pool_low`` (failing, see the known-issues list)
+     - At most one wear-leveling move every ``WL_INTERVAL`` greedy victims, only with the pool above ``GC_LOW``, and its V stays out of the credit, which paces the host by units checked and moved instead.
+     - ``test_gc_wear.gc_wear``, ``test_gc_wear.gc_wear_pool_low``
    * - S6
      - After a reset the epoch and generation restart and the same key can be loaded again, so a map entry signed before the reset verifies again and returns data from before the reset, which the flash still holds.
      - high
@@ -160,7 +160,7 @@ way, by a reviewer who had only the requirements and the changed plan.
    * - M1
      - At full size a half-live data victim causes about 4V map units through its CASes, which add more credit than its relocations remove. The host is held for the whole victim, the victim takes 2.5 superblocks to free one, nearly empty map victims then give all their space to the host, and the host ends up waiting at the reserve.
      - high
-     - Host placement also waits while GC has work and the pool holds ``GC_LOW`` or fewer superblocks (reset value ``GC_RESERVE`` + 1 + ``MAP_PAGE_UNITS``).
+     - Host placement also waits while GC is active and the pool holds ``GC_LOW`` or fewer superblocks (reset value ``GC_RESERVE`` + 1 + ``MAP_PAGE_UNITS``), between victims too.
      - ``make drive-model``; the free-superblock check of ``test_gc_steady.gc_steady`` and the reserve watch of ``test_write_target.write_target`` (outside CI and not run to its end, see the known-issues list)
    * - M2
      - Map pages counted in the valid count break the rule that a valid count equals the L2P entries pointing into its superblock, for every map superblock.
@@ -170,8 +170,8 @@ way, by a reviewer who had only the requirements and the changed plan.
    * - M3
      - A wear-leveling or retirement victim frees no space and leaves the credit at zero, so the host runs unpaced, the pool falls two superblocks, and the host waits for a free superblock with the reserve intact.
      - medium
-     - Wear leveling starts only with the pool above ``GC_LOW``, and the pool term holds the host after it.
-     - ``test_gc_wear.gc_wear_pool_low`` (failing, see the known-issues list), ``test_gc_retire.gc_retire_at_reserve``
+     - Wear leveling starts only with the pool above ``GC_LOW``, and once the pool has fallen to ``GC_LOW`` a credit of its own paces the host about one unit for each unit checked and moved.
+     - ``test_gc_wear.gc_wear_pool_low``, ``test_gc_retire.gc_retire_at_reserve``
    * - M4
      - At the test geometry most misses hit a segment whose writeback waits in the map stream's open die group. Each asks for a pad, map die groups carry about 3.3 pages of 8, and about 30% of misses wait a program time, so write amplification depends on flash timing.
      - medium

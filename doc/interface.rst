@@ -625,7 +625,7 @@ Address  Name              Access Reset        Fields
 0x034    GENERATION        RO     0            [15:0] next generation
 0x038    GC_LOW            RW     see below    [9:0] free-pool level at or
                                                below which host placement
-                                               waits while GC has work
+                                               waits while GC is active
 0x040    KEY0 to KEY7      WO     0            staging key, KEY0 [31:24] is
                                                key byte 0
 0x060    KEY_NONCE         WO     0            staging nonce
@@ -846,16 +846,19 @@ Pacing runs on a placement credit. The credit is cleared when a victim is
 chosen and when it is released. While a victim is in progress, every unit
 placed in any stream adds to the credit or removes from it, by weights that
 depend on the victim. For a greedy victim with V live units of U data
-positions, the weights make GC free space as fast as the host uses it. For
-a wear-leveling move both weights are 1, so the host places about one unit
-for each unit moved, and a retirement victim leaves the credit at zero.
+positions, the weights make GC free space as fast as the host uses it. A
+wear-leveling move also removes 1 for every GC check (``gchk``) that
+``cfl_map`` takes, so the host places about one unit for each unit checked
+and each unit moved, spread over both phases of the move. Its credit is held
+at zero while the pool holds more than ``GC_LOW`` superblocks. A retirement
+victim leaves the credit at zero.
 
 =================================================== ========== ============
 Placed unit                                         Greedy     Wear leveling
 =================================================== ========== ============
 relocated data unit, in any stream                  ``-(U-V)`` -1
 unit of a forced writeback (``wbk_beat_t.forced``)  ``-(U-V)`` -1
-host data unit, map page unit written back on       +V         +1
+host data unit, map page unit written back on       +V         +2
 eviction, summary, pad
 =================================================== ========== ============
 
@@ -879,12 +882,14 @@ streams take while the hold travels (a few cycles, at most one superblock
 each).
 
 A wear-leveling move starts only with more than ``GC_LOW`` superblocks in
-the pool and frees nothing until its release. Paced one for one, the host
-places at most about U units during the move and takes at most one
-superblock, the cold stream one and the map stream at most M, so the pool
-stays above the reserve whenever the host takes a superblock. The pool term
-would instead stop host writes for the rest of the move as soon as the host
-had filled one superblock. Map writebacks, summaries, pads and host units
+the pool and frees nothing until its release. It does not hold the host
+until the pool has fallen to ``GC_LOW``. From then on the host places about
+one unit for each unit checked or moved, so it places at most about U units
+in the rest of the move and takes at most one superblock, the cold stream
+one and the map stream at most M, and the pool stays above the reserve
+whenever the host takes a superblock. The pool term would instead stop host
+writes for the rest of the move as soon as the host had filled one
+superblock. Map writebacks, summaries, pads and host units
 placed again after a program failure are never held.
 
 A live data unit is read, placed in the GC stream (the cold stream for a
