@@ -170,7 +170,7 @@ way, by a reviewer who had only the requirements and the changed plan.
    * - M3
      - A wear-leveling or retirement victim frees no space and leaves the credit at zero, so the host runs unpaced, the pool falls two superblocks, and the host waits for a free superblock with the reserve intact.
      - medium
-     - Wear leveling starts only with the pool above ``GC_LOW``, and once the pool has fallen to ``GC_LOW`` a credit of its own paces the host about one unit for each unit checked and moved.
+     - Wear leveling starts only with the pool above ``GC_LOW``, and once the pool has fallen to ``GC_LOW`` a credit of its own paces the host half a unit for each unit checked and half a unit for each unit moved.
      - ``test_gc_wear.gc_wear_pool_low``, ``test_gc_retire.gc_retire_at_reserve``
    * - M4
      - At the test geometry most misses hit a segment whose writeback waits in the map stream's open die group. Each asks for a pad, map die groups carry about 3.3 pages of 8, and about 30% of misses wait a program time, so write amplification depends on flash timing.

@@ -848,10 +848,10 @@ placed in any stream adds to the credit or removes from it, by weights that
 depend on the victim. For a greedy victim with V live units of U data
 positions, the weights make GC free space as fast as the host uses it. A
 wear-leveling move also removes 1 for every GC check (``gchk``) that
-``cfl_map`` takes, so the host places about one unit for each unit checked
-and each unit moved, spread over both phases of the move. Its credit is held
-at zero while the pool holds more than ``GC_LOW`` superblocks. A retirement
-victim leaves the credit at zero.
+``cfl_map`` takes, so the host places half a unit for each unit checked and
+half a unit for each unit moved, spread over both phases of the move. Its
+credit is held at zero while the pool holds more than ``GC_LOW``
+superblocks. A retirement victim leaves the credit at zero.
 
 =================================================== ========== ============
 Placed unit                                         Greedy     Wear leveling
@@ -883,8 +883,8 @@ each).
 
 A wear-leveling move starts only with more than ``GC_LOW`` superblocks in
 the pool and frees nothing until its release. It does not hold the host
-until the pool has fallen to ``GC_LOW``. From then on the host places about
-one unit for each unit checked or moved, so it places at most about U units
+until the pool has fallen to ``GC_LOW``. From then on the host places at
+most one unit for each unit of the victim, so it places at most about U units
 in the rest of the move and takes at most one superblock, the cold stream
 one and the map stream at most M, and the pool stays above the reserve
 whenever the host takes a superblock. The pool term would instead stop host
