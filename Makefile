@@ -18,12 +18,12 @@ SOURCES := -f $(FILELIST) $(if $(MACRO_FILES),-f $(MACRO_LIST))
 include rtl/configs.mk
 include tools/tools.mk
 
-.PHONY: ci lint test test-top test-map test-map4 test-sha test-hmap test-nohm test-groups summary run-dirs model mutants mutants-ci clean
+.PHONY: ci lint test formal test-top test-map test-map4 test-sha test-hmap test-nohm test-groups summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap
 
-ci: lint test elab $(if $(strip $(MUTANT_UNITS)),mutants-ci)
+ci: lint test elab formal $(if $(strip $(MUTANT_UNITS)),mutants-ci)
 
 clean:
 	rm -rf $(BUILD)
@@ -222,6 +222,20 @@ $(BENCHES:%=verilator-%): verilator-%:
 	  rtl/lint.vlt $($*_SOURCES) $(addprefix -G,$($*_PARAMS)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp
 	$(MAKE) -s --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(shell nproc)) \
 	  -C $(BUILD)/verilator/$*/obj -f Vtop.mk > $(BUILD)/verilator/$*/build.log
+
+# Formal proofs, one SymbiYosys file a unit, each run in its own folder.
+# sby exits non-zero on a failed, undecided or timed-out task.
+
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+.PHONY: $(FORMAL_PROOFS:%=formal-%)
+
+formal: $(FORMAL_PROOFS:%=formal-%)
+	@test -n "$(FORMAL_PROOFS)" || { echo "no proofs in formal"; exit 1; }
+
+$(FORMAL_PROOFS:%=formal-%): formal-%:
+	@echo "== formal $*"
+	@mkdir -p $(BUILD)/formal
+	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby
 
 # Protocol models, outside CI
 

@@ -71,6 +71,8 @@ module cfl_fsch_idfree #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_set_r[i_free_id]);
   a_alloc_is_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> free_set_r[o_id]);
+  a_any_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_any == (free_set_r != '0));
 `endif
 
 endmodule
