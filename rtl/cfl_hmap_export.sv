@@ -485,6 +485,40 @@ module cfl_hmap_export
     (state_r == X_RUN) && finished && (send_ptr_r != '0) |-> beat_last_r)
   else $error("cfl_hmap_export: export ended without tlast");
 
+  // Record each answer by offset and count the beats taken since the run began
+  l2p_t [SUBREGION_LBAS-1:0] answered_r;
+  logic [EXPORT_COUNT_W-1:0] beats_sent_r;
+  logic beat_sent;
+
+  assign beat_sent = o_exp_tvalid && i_exp_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (i_xrd_rsp_valid) begin
+      answered_r[i_xrd_rsp_lba[SUBREGION_OFS_W-1:0]] <= i_xrd_rsp_entry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_run) begin
+      beats_sent_r <= '0;
+    end else if (beat_sent) begin
+      beats_sent_r <= beats_sent_r + 1'b1;
+    end
+  end
+
+  // Beats leave in LBA order, each entry once and with its own answer
+  a_beat_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_sent |-> beats_sent_r < ENTRIES
+        && beat_r.l2p == answered_r[beats_sent_r[SUBREGION_OFS_W-1:0]])
+  else $error("cfl_hmap_export: beat %0d out of order", beats_sent_r);
+
+  // An export that ends OK has sent every entry
+  a_ok_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hmr_valid && (cmd_r.op == HMC_EXPORT) && (o_hmr.status == ST_OK) |-> beats_sent_r == ENTRIES)
+  else $error("cfl_hmap_export: export ended OK after %0d beats", beats_sent_r);
+
   // Sign results belong to signs in flight
   a_sign_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sign_result |-> !signed_r[result_sign])
