@@ -790,3 +790,63 @@ model`` runs them outside CI, each for at most 300 seconds, and
 ``dv/murphi/README.rst`` describes them. The counterexamples they found are
 cases of ``test_map_murphi``.
 
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on four units at small sizes, and ``make
+ci`` includes it. Each proof is a property module in ``formal/`` that
+instantiates the unit, constrains its inputs to what the interface rules
+allow, and checks the property with immediate assertions. The ``.sby`` file
+reads the whole ``rtl/cfl.f`` list, so a proof follows its unit when files
+are added or split. Every task has a limit of 300 seconds, and a task that
+fails, stays undecided or runs out of time fails the target. The four proofs
+take under two minutes together on one core each.
+
+=================== =============================== ====================== =================== ==================== ========================
+Unit                Property                        Sizes                  Mode                Depth                Assertions in simulation
+=================== =============================== ====================== =================== ==================== ========================
+``cfl_fsch_idfree`` An operation ID goes out only   ``COUNT`` 4 and 3,     prove (abc pdr)     unbounded            ``a_alloc_is_free``,
+                    while it is free, and an ID is  ``WIDTH`` 2                                                     ``a_no_double_free``,
+                    offered whenever one is free                                                                    ``a_any_free``
+``cfl_cmd_arb``     One grant, to a requester, and  ``REQUESTERS`` 5 and 8 prove (abc pdr)     unbounded            ``a_grant_onehot``,
+                    a held request is granted                                                                       ``a_grant_requested``,
+                    before ``REQUESTERS`` grants                                                                    ``a_fair``
+                    of others
+``cfl_fsch_dieq``   A grant takes the class that    ``PLANES`` 2, queue    prove (k-induction, unbounded, induction ``a_class_choice``,
+                    the aging rule chose in the     depths 2,              smtbmc yices)       at 4 cycles          ``a_skip_rule``
+                    cycle before it, and the skip   ``AGING_W`` 3 and 8
+                    counts follow the rule
+``cfl_hmap_export`` Export beats leave in LBA       ``REORDER`` 2,         bounded (smtbmc     20 cycles from reset ``a_beat_in_order``,
+                    order, each entry once with its ``SIGNS`` 2            yices)                                   ``a_ok_complete``
+                    own L2P value and the MAC of
+                    its own message, ``tlast`` only
+                    on entry 4,095 unless a
+                    rotation cut the export, and
+                    OK only after 4,096 beats
+=================== =============================== ====================== =================== ==================== ========================
+
+The assertions in the last column sit at the end of each unit's module and
+run in every simulation of the top bench, on both simulators. The
+testbench's HMAC check of every export beat covers the MAC in simulation.
+
+The environments follow the specification, with these choices:
+
+* The die queue's skip count stops at its largest value (255 at full size),
+  and the rule is checked with that limit. The class is chosen in the cycle
+  before the grant, so a class that starts waiting in that cycle waits for
+  the next choice.
+* The export proof answers reads in any order, which includes the order
+  within a segment that ``cfl_map`` keeps, returns each MAC a fixed two
+  cycles after its job and fills free cycles with verify results. Every
+  slot is free and the nonce is zero, because the order of beats depends on
+  neither. Each entry and MAC carries the low four bits of its LBA, which
+  no two entries within the depth share, because wider values made the
+  solver time out.
+* A depth of 20 cycles reaches the third beat of an export, after both the
+  reorder buffer and the sign slots have wrapped. Deeper runs took over five
+  minutes.
+
+The map unit's waiter lists hold 128 entries, a size fixed by the package,
+and a bounded run stalled at 11 cycles, so they have no proof. The
+intake's tag table is checked by simulation only.

@@ -90,7 +90,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests all pass (58 minutes on eight cores in the last clean run, which was made before a pacing change and a padding change were taken back) |
+| `make ci` | lint, tests, elaboration check, formal proofs and the mutants of the units whose tests all pass (58 minutes on eight cores in the last clean run, which was made before a pacing change and a padding change were taken back) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
@@ -98,6 +98,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 | `make test-hmap`, `make test-sha` | the unit benches of the host-held map and its HMAC pipes |
 | `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of four units at small sizes (`formal/`, listed in the test plan) |
 | `make mutants` | the mutant table of `dv/mutants` |
 | `make model` | the Murphi models of the L2P protocol (outside CI) |
 | `make drive-model`, `make drive-model-test` | the drive model alone at the product's map ratios, or at the test geometry on the write target's workload (outside CI) |
