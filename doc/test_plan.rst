@@ -801,7 +801,7 @@ allow, and checks the property with immediate assertions. The ``.sby`` file
 reads the whole ``rtl/cfl.f`` list, so a proof follows its unit when files
 are added or split. Every task has a limit of 300 seconds, and a task that
 fails, stays undecided or runs out of time fails the target. The four proofs
-take under two minutes together on one core each.
+take about two and a half minutes when run one after another.
 
 =================== =============================== ====================== =================== ==================== ========================
 Unit                Property                        Sizes                  Mode                Depth                Assertions in simulation
