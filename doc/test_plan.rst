@@ -801,7 +801,7 @@ allow, and checks the property with immediate assertions. The ``.sby`` file
 reads the whole ``rtl/cfl.f`` list, so a proof follows its unit when files
 are added or split. Every task has a limit of 300 seconds, and a task that
 fails, stays undecided or runs out of time fails the target. The four proofs
-take about two and a half minutes when run one after another.
+take under half a minute when run one after another.
 
 =================== =============================== ====================== =================== ==================== ========================
 Unit                Property                        Sizes                  Mode                Depth                Assertions in simulation
@@ -817,8 +817,8 @@ Unit                Property                        Sizes                  Mode 
                     the aging rule chose in the     depths 2,              smtbmc yices)       at 4 cycles          ``a_skip_rule``
                     cycle before it, and the skip   ``AGING_W`` 3 and 8
                     counts follow the rule
-``cfl_hmap_export`` Export beats leave in LBA       ``REORDER`` 2,         bounded (smtbmc     20 cycles from reset ``a_beat_in_order``,
-                    order, each entry once with its ``SIGNS`` 2            yices)                                   ``a_ok_complete``
+``cfl_hmap_export`` Export beats leave in LBA       ``REORDER`` 2,         prove (k-induction, unbounded, induction ``a_beat_in_order``,
+                    order, each entry once with its ``SIGNS`` 2            smtbmc yices)       at 3 cycles          ``a_ok_complete``
                     own L2P value and the MAC of
                     its own message, ``tlast`` only
                     on entry 4,095 unless a
@@ -840,13 +840,15 @@ The environments follow the specification, with these choices:
   within a segment that ``cfl_map`` keeps, returns each MAC a fixed two
   cycles after its job and fills free cycles with verify results. Every
   slot is free and the nonce is zero, because the order of beats depends on
-  neither. Each entry and MAC carries the low four bits of its LBA, which
-  no two entries within the depth share, because wider values made the
-  solver time out.
-* A depth of 20 cycles reaches the third beat of an export, after both the
-  reorder buffer and the sign slots have wrapped. Deeper runs took over five
-  minutes.
+  neither. Each entry is its own LBA, and each MAC holds the LBA and entry
+  of its message, so a beat that carries another entry's value or MAC fails.
+* The two k-induction proofs state their invariants next to the property
+  (pointer order, the contents of the reorder buffer, the sign slots and
+  the MAC pipe, and the skip counts). They read internal signals of the unit
+  by hierarchical name, so a change of those names needs the same change in
+  the property module.
 
 The map unit's waiter lists hold 128 entries, a size fixed by the package,
 and a bounded run stalled at 11 cycles, so they have no proof. The
-intake's tag table is checked by simulation only.
+intake's tag table is checked by simulation only. An export proof with
+``REORDER`` 8 and ``SIGNS`` 4 did not finish in 400 seconds.

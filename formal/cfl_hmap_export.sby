@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 
 [options]
 timeout 300
-mode bmc
-depth 20
+mode prove
+depth 3
 
 [engines]
 smtbmc yices

@@ -37,7 +37,7 @@ module cfl_hmap_export_props
 
   localparam int MAC_LATENCY = 2;
   localparam int COUNT_W = EXPORT_COUNT_W + 1;
-  localparam int MARK_W = 4;
+  localparam int MARK_W = LBA_W;
   localparam int MESSAGE_LBA_LSB = EPOCH_W + GEN_W + L2P_W;
 
   logic                     hmc_ready;
@@ -135,8 +135,7 @@ module cfl_hmap_export_props
   logic                          pend_full;
   logic                          xrd_fire;
 
-  // Mark each entry and MAC with the low LBA bits, which no two entries of a
-  // run within the proof depth share. Wider marks made the solver time out.
+  // Mark each entry with its LBA, and each MAC with the LBA and entry of its message
   function automatic l2p_t entry_of(input logic [LBA_W-1:0] lba);
     return l2p_t'(lba[MARK_W-1:0]);
   endfunction
@@ -210,6 +209,7 @@ module cfl_hmap_export_props
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       exporting_r <= 1'b0;
+      base_r      <= '0;
       beats_r     <= '0;
       stopped_r   <= 1'b0;
     end else begin
@@ -254,6 +254,143 @@ module cfl_hmap_export_props
       assert (!(beat_fire && exp_tlast) || stopped_r || beats_r == COUNT_W'(SUBREGION_LBAS - 1));
       assert (!(hmr_valid && exporting_r && hmr.status == ST_OK)
           || beats_r == COUNT_W'(SUBREGION_LBAS));
+    end
+  end
+
+  // Invariants that make the proof inductive
+  localparam int PTR_W = EXPORT_COUNT_W;
+  localparam int ROB_W = $clog2(REORDER);
+  localparam int SLOT_SEL_W = $clog2(SIGNS);
+  localparam int STATE_W = 3;
+  localparam logic [STATE_W-1:0] STATE_IDLE = STATE_W'(0);
+  localparam logic [STATE_W-1:0] STATE_DECIDE = STATE_W'(1);
+  localparam logic [STATE_W-1:0] STATE_SLOT = STATE_W'(2);
+  localparam logic [STATE_W-1:0] STATE_RUN = STATE_W'(3);
+  localparam logic [STATE_W-1:0] STATE_RESPOND = STATE_W'(4);
+
+  logic running_r;
+  logic [PTR_W-1:0] send_ptr;
+  logic [PTR_W-1:0] sign_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [STATE_W-1:0] state;
+  logic [PTR_W-1:0] held;
+
+  assign send_ptr = u_dut.send_ptr_r;
+  assign sign_ptr = u_dut.sign_ptr_r;
+  assign read_ptr = u_dut.read_ptr_r;
+  assign state = u_dut.state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else if (i_hmc_valid && hmc_ready) begin
+      running_r <= 1'b0;
+    end else if (u_dut.start_run) begin
+      running_r <= 1'b1;
+    end
+  end
+
+  function automatic logic [MAC_W-1:0] mark_mac(input logic [LBA_W-1:0] lba);
+    return MAC_W'({lba[MARK_W-1:0], lba[MARK_W-1:0]});
+  endfunction
+
+  function automatic logic [PTR_W-1:0] rob_ptr(input int index, input logic [PTR_W-1:0] send);
+    logic [ROB_W-1:0] offset;
+    offset = ROB_W'(index) - send[ROB_W-1:0];
+    return send + PTR_W'(offset);
+  endfunction
+
+  function automatic logic [PTR_W-1:0] sign_slot_ptr(input logic [SLOT_SEL_W-1:0] slot,
+                                                     input logic [PTR_W-1:0] send);
+    logic [SLOT_SEL_W-1:0] offset;
+    offset = slot - send[SLOT_SEL_W-1:0];
+    return send + PTR_W'(offset);
+  endfunction
+
+  always_comb begin
+    held = PTR_W'(u_dut.xrd_valid_r);
+    for (int index = 0; index < REORDER; index++) begin
+      held = held + PTR_W'(u_dut.rob_valid_r[index]) + PTR_W'(pend_valid_r[index]);
+    end
+  end
+
+  logic [PTR_W-1:0] signing;
+  always_comb begin
+    signing = '0;
+    for (int slot = 0; slot < SIGNS; slot++) begin
+      signing = signing + PTR_W'(u_dut.signed_r[slot]);
+    end
+    for (int stage = 0; stage < MAC_LATENCY; stage++) begin
+      signing = signing + PTR_W'(pipe_valid_r[stage]);
+    end
+  end
+
+  always_comb begin
+    if (started_r && i_rst_n) begin
+      assert (state <= STATE_RESPOND);
+      assert (beats_r <= COUNT_W'(SUBREGION_LBAS));
+      assert (state == STATE_RUN || send_ptr == sign_ptr);
+      assert (base_r[SUBREGION_OFS_W-1:0] == '0);
+      assert (state == STATE_IDLE || base_r == {u_dut.cmd_r.subregion, SUBREGION_OFS_W'(0)});
+      assert (!(state == STATE_DECIDE || state == STATE_SLOT) || (beats_r == '0 && !running_r));
+      assert (send_ptr <= sign_ptr && sign_ptr <= read_ptr && read_ptr <= PTR_W'(SUBREGION_LBAS));
+      assert (read_ptr - send_ptr <= PTR_W'(REORDER) && sign_ptr - send_ptr <= PTR_W'(SIGNS));
+      assert (state != STATE_RUN || running_r);
+      assert (!running_r || base_r == {u_dut.cmd_r.subregion, SUBREGION_OFS_W'(0)});
+      assert (!running_r || exporting_r);
+      assert (!running_r || COUNT_W'(send_ptr) == beats_r + COUNT_W'(u_dut.beat_valid_r));
+      assert (state == STATE_RUN || (!u_dut.beat_valid_r && !u_dut.xrd_valid_r && pend_valid_r == '0));
+      assert (!u_dut.beat_valid_r || (beat.l2p == entry_of(
+          beat_lba
+      ) && beat.mac == MAC_W'({beat_lba[MARK_W-1:0], beat_lba[MARK_W-1:0]})));
+      assert (!(u_dut.beat_valid_r && u_dut.beat_last_r) || stopped_r
+          || beats_r == COUNT_W'(SUBREGION_LBAS - 1));
+      assert (!u_dut.cut_r || stopped_r);
+      assert (PTR_W'(u_dut.outstanding_r) == PTR_W'($countones(pend_valid_r)));
+      assert (held == read_ptr - send_ptr);
+      assert (signing == sign_ptr - send_ptr);
+      assert (!u_dut.xrd_valid_r || (u_dut.xrd_lba_r[SUBREGION_OFS_W-1:0] == SUBREGION_OFS_W'(read_ptr - 1'b1)
+          && read_ptr != '0 && !u_dut.rob_valid_r[ROB_W'(read_ptr - 1'b1)]
+          && (!running_r || u_dut.xrd_lba_r[LBA_W-1:SUBREGION_OFS_W] == u_dut.cmd_r.subregion)));
+      for (int index = 0; index < REORDER; index++) begin
+        assert (!u_dut.rob_valid_r[index] || rob_ptr(index, send_ptr) < read_ptr);
+        assert (!(rob_ptr(index, send_ptr) < sign_ptr) || u_dut.rob_valid_r[index]);
+        assert (!(running_r && u_dut.rob_valid_r[index]) || u_dut.rob_entry_r[index] == entry_of(
+            base_r + LBA_W'(rob_ptr(index, send_ptr))
+        ));
+        assert (!pend_valid_r[index] || (PTR_W'(pend_lba_r[index][SUBREGION_OFS_W-1:0]) >= sign_ptr
+            && PTR_W'(pend_lba_r[index][SUBREGION_OFS_W-1:0]) < read_ptr
+            && !u_dut.rob_valid_r[ROB_W'(pend_lba_r[index])]
+            && !(u_dut.xrd_valid_r && pend_lba_r[index] == u_dut.xrd_lba_r)
+            && (!running_r || pend_lba_r[index][LBA_W-1:SUBREGION_OFS_W] == u_dut.cmd_r.subregion)));
+        for (int other = 0; other < REORDER; other++) begin
+          assert (other == index || !(pend_valid_r[index] && pend_valid_r[other])
+              || pend_lba_r[index] != pend_lba_r[other]);
+        end
+      end
+      for (int slot = 0; slot < SIGNS; slot++) begin
+        assert (!u_dut.signed_r[slot] || sign_slot_ptr(SLOT_SEL_W'(slot), send_ptr) < sign_ptr);
+        assert (!(running_r && u_dut.signed_r[slot]) || u_dut.mac_value_r[slot] == mark_mac(
+            base_r + LBA_W'(sign_slot_ptr(SLOT_SEL_W'(slot), send_ptr))
+        ));
+      end
+      for (int stage = 0; stage < MAC_LATENCY; stage++) begin
+        assert (!pipe_valid_r[stage] || (pipe_id_r[stage][JOB_ID_W-1] && sign_slot_ptr(
+            SLOT_SEL_W'(pipe_id_r[stage]), send_ptr
+        ) < sign_ptr && !u_dut.signed_r[SLOT_SEL_W'(pipe_id_r[stage])]));
+        assert (!(running_r && pipe_valid_r[stage]) || pipe_mac_r[stage] == mark_mac(
+            base_r + LBA_W'(sign_slot_ptr(SLOT_SEL_W'(pipe_id_r[stage]), send_ptr))
+        ));
+        for (int other = 0; other < MAC_LATENCY; other++) begin
+          assert (other == stage || !(pipe_valid_r[stage] && pipe_valid_r[other])
+              || pipe_id_r[stage] != pipe_id_r[other]);
+        end
+      end
+      assert (!(state == STATE_RESPOND && exporting_r && !running_r) || u_dut.status_r != ST_OK);
+      assert (!(state == STATE_RESPOND && running_r)
+          || ((u_dut.status_r == ST_OK) == (send_ptr == PTR_W'(SUBREGION_LBAS))));
+      assert (u_dut.hmr_valid_r == (state == STATE_RESPOND));
+      assert (state == STATE_IDLE || exporting_r == (u_dut.cmd_r.op == HMC_EXPORT));
     end
   end
 
