@@ -735,8 +735,11 @@ relocations or of a forced map writeback, and the map pipeline waiting for
 a free writeback table entry. A miss to a segment whose writeback waits
 for its program fills by SLOT_READ instead (section Map cache). A die group
 asked to be padded takes the units that are ready to be placed in its
-stream first, and pad units only while none is ready. Pad units have OOB
-PAD and point at metadata slot 19.
+stream first, and pad units only while none is ready. In the host stream
+pad units wait until no host unit has been placed for 512 cycles, because
+host writes that wait on map misses arrive in bursts. A host die group asked
+to be padded is therefore full at the latest 512 cycles after its last
+host unit. Pad units have OOB PAD and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase

@@ -135,6 +135,9 @@ module cfl_alloc
   localparam int GC_STREAM = 1;
   localparam int COLD_STREAM = COLD_STREAM_EN ? 2 : GC_STREAM;
   localparam int MAP_STREAM = STREAMS_USED - 1;
+
+  // Host write bursts that follow map misses come some hundred cycles apart
+  localparam int HOST_PAD_WAIT = 512;
   localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(STREAMS - 1);
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
@@ -432,7 +435,8 @@ module cfl_alloc
         .PLANES        (PLANES),
         .PAGES         (PAGES),
         .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
-        .TRACKERS      (TRACKERS)
+        .TRACKERS      (TRACKERS),
+        .PAD_WAIT      (IS_HOST ? HOST_PAD_WAIT : 0)
     ) u_stream (
         .i_clk                 (i_clk),
         .i_rst_n               (i_rst_n),
