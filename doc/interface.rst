@@ -866,7 +866,10 @@ writebacks than it frees, and a wear-leveling or retirement victim frees
 nothing. The pool term then holds the host until the following victims,
 mostly nearly empty map superblocks, have repaid the deficit. Map
 writebacks, summaries, pads and host units placed again after a program
-failure are never held.
+failure are never held. While the pool holds more than ``GC_LOW``
+superblocks, the credit does not hold host units that fill a host die group
+asked to be padded, because pad units would take the same room and the same
+credit in their place.
 
 A live data unit is read, placed in the GC stream (the cold stream for a
 wear-leveling move) and committed by CAS(LBA, old PPA -> new PPA). A live

@@ -32,6 +32,7 @@ module cfl_alloc_stream
     input  bslot_t                    i_unit_slot,
     input  logic                      i_unit_pad,
     input  logic                      i_unit_hold,
+    input  logic                      i_unit_pad_fill,
     input  logic                      i_unit_redo,
     output ppa_t                      o_unit_ppa,
     output logic   [   TRACKER_W-1:0] o_unit_tracker,
@@ -166,6 +167,7 @@ module cfl_alloc_stream
   logic place_summary;
   logic place_map_rest;
   logic place_pad;
+  logic unit_held;
   logic data_waiting;
   logic place_map_first;
   logic place_data;
@@ -246,9 +248,11 @@ module cfl_alloc_stream
   // Choose what to place. A die group asked to be padded takes the units
   // that are ready first and pad units only while none is, because a pad
   // placed ahead of a waiting unit only adds write amplification and pacing
-  // credit. Pad units wait until no unit has come for PAD_WAIT cycles,
-  // because host writes that wait on map misses arrive in bursts and would
-  // otherwise find their group already padded.
+  // credit. For the same reason a held host unit may fill such a group, as
+  // long as the pool lies above GC_LOW. Pad units wait until no unit has
+  // come for PAD_WAIT cycles, because host writes that wait on map misses
+  // arrive in bursts and would otherwise find their group already padded.
+  assign unit_held = i_unit_hold && !(pad_pending_r && i_unit_pad_fill);
   assign moving = assembly_full_r && !ready_valid_r;
   assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
   assign map_needs_pad = MAP_PAGE_WHOLE && ((unit_r != '0) || plane_page_summary);
@@ -256,14 +260,14 @@ module cfl_alloc_stream
   assign live_room = room && !write_failed;
   assign place_summary = live_room && at_summary && !summary_busy_r;
   assign place_map_rest = live_room && !at_summary && map_active_r;
-  assign data_waiting = i_unit_valid && !i_unit_hold;
+  assign data_waiting = i_unit_valid && !unit_held;
   assign pad_due = pad_wait_r == PAD_WAIT_W'(PAD_WAIT);
   assign place_pad = live_room && !at_summary && !map_active_r &&
       ((i_map_valid && map_needs_pad) ||
        (pad_pending_r && pad_due && !i_map_valid && !data_waiting));
   assign place_map_first = live_room && !at_summary && !map_active_r && i_map_valid &&
       !map_needs_pad;
-  assign data_slot = live_room && !at_summary && !map_active_r && !i_map_valid && !i_unit_hold &&
+  assign data_slot = live_room && !at_summary && !map_active_r && !i_map_valid && !unit_held &&
       (!pad_pending_r || i_unit_valid);
   assign place_data = data_slot && i_unit_valid;
   assign place_real = place_summary || place_map_rest || place_pad || place_map_first || place_data;
@@ -643,6 +647,11 @@ module cfl_alloc_stream
   a_pad_wait_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pad_wait_r) <= PAD_WAIT)
   else $error("cfl_alloc_stream %0d: pad wait count past its limit", STREAM);
+
+  a_held_unit_fills_pad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_data && i_unit_hold |-> pad_pending_r && i_unit_pad_fill)
+  else $error("cfl_alloc_stream %0d: held unit placed outside a padded die group", STREAM);
 
   // Map pages
   a_map_page_whole :
