@@ -21,7 +21,7 @@ include tools/tools.mk
 .PHONY: ci lint test formal test-top test-map test-map4 test-sha test-hmap test-nohm test-groups summary run-dirs model mutants mutants-ci clean
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap
+MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap cfl_gc
 
 ci: lint test elab formal $(if $(strip $(MUTANT_UNITS)),mutants-ci)
 

@@ -362,8 +362,10 @@ program, erase. Every class keeps a skip count, which rises each time the die
 issues another class while this one waits, and returns to zero when the
 class issues or has nothing waiting. A waiting class whose count has
 reached ``AGING_LIMIT`` is aged. The aged class with the largest count goes
-first, with ties to the higher class. Without an aged class the fixed order
-applies.
+first, with ties to the higher class. A count stops at 255, so classes that
+have both waited that long tie. Without an aged class the fixed order
+applies. The class is chosen in the cycle before the grant, so a class that
+starts to wait in that cycle waits for the next choice.
 
 Completions
 ~~~~~~~~~~~

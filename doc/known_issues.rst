@@ -12,35 +12,20 @@ The test cases below fail on the current design. They stay in the suite,
 and ``make test`` reports them apart from the other failures, so that they
 do not fail the run.
 
-* ``test_gc_wear.gc_wear_pool_low``: in its second phase the host places no
-  data for 2,414 of the 4,168 cycles of a wear-leveling move. The traced
-  cause: the move starts with the pool at ``GC_LOW`` + 1, the unpaced host
-  fills its open superblock and takes a new one, and the pool term then
-  holds the host at ``GC_LOW`` for the rest of the move. A pacing change
-  fixed it (the host held whenever GC is active, also between victims,
-  wear-leveling moves paced by a credit of their own, and the next victim
-  chosen only once the allocator has counted the last release, in place of
-  a fixed four-cycle wait), but with it the case of ``test_gc_failures``
-  that fails a host program while map misses wait saw a host program
-  offered to a superblock 3,370 cycles after its failed program had been
-  reported, so the change was taken out again before this landing and the
-  cause of that program was not found.
 * ``test_gc_race.gc_race``: the test passes its 2,500,000-cycle watchdog
-  with the design still making progress. The test starts GC with eight
-  superblocks used, so GC runs without a break and its victims are nearly
-  fully live. The metadata streams bound the run, not the collector. From
-  cycle 100,000 to 500,000 GC relocated 810 to 930 units and programmed 202
-  to 215 map pages in each 100,000 cycles, the metadata output held a beat
-  in about 90% of the cycles and moved one in 54%, because the testbench
-  takes a beat in 60% of cycles, and the GC slots were all idle 84% to 89%
-  of the time. Each race read of a buffered LBA pads the host stream's
-  open die group, and the placement credit held the host in about 90% of
-  the cycles. No check of the test had failed when the watchdog fired. A
-  run of this landing's design with the watchdog at 8,000,000 cycles had
-  accepted 17,173 commands by cycle 2,060,000, but fewer than 4,000 of its
-  7,000 traffic units were written by then, because the racing writes and
-  reads of the LBAs that GC reads take most of the host's share. It was
-  stopped there for time.
+  with the design still making progress. GC starts with eight superblocks
+  used, so it runs without a break and its victims are nearly fully live.
+  The run is bound by the metadata output stream, which moves a beat in
+  about 54% of the cycles because the testbench takes one in 60%, and which
+  carries about 200 map writebacks in each 100,000 cycles. Host commands
+  wait on map misses, and the racing commands take most of what the stream
+  allows, because the racer may use all 32 tags while the traffic generator
+  keeps fewer than 20 commands in flight. Pads of host die groups now wait
+  for host units (from about 200 pad units in each 100,000 cycles to 4),
+  and the host data placed rose by about half, but a run with that change
+  and the writeback-table change still hit the watchdog after accepting
+  22,782 commands, with between 4,000 and 5,999 of its 7,000 traffic units
+  written.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
   pages stream four times the beats. In the first 700,000 cycles the
@@ -58,20 +43,17 @@ Tests outside CI
   bound by the metadata streams: at the test geometry a third of random
   writes miss the map cache, and each miss streams a 256-beat page in and
   often one out, so the whole test needs some 15 million cycles, which is
-  hours in the simulator. It was not run to its end in this landing. Its
-  last run stopped in the second fill with the host waiting for a free
-  superblock while the reserve held. The traced cause is the padding of a
-  full writeback table: while the table is full, every placed writeback is
-  padded at once, because the pages still streaming out keep the table
-  full, so each map page takes a die group of its own and the map stream
-  eats the pool. Padding only once no page is left to stream removed the
-  stall (the same seed ran to cycle 2,300,000 with the pool never below 5
-  before it was stopped for time), but with that change
-  ``test_gc_read_erase`` programs a map page whose entry of LBA 17567
-  points into a superblock that GC erased after the page was streamed out.
-  The segment had been changed again since, so the page is stale, but it
-  was not settled that such a page is never read, and the change was taken
-  out again. The stall is therefore still in the design.
+  hours in the simulator. It was not run to its end in this landing (a run
+  of this design's writeback-table change was stopped at cycle 440,000, in
+  the second fill, with no reserve failure). An earlier run stopped in the
+  second fill with the host waiting for a free superblock while the reserve
+  held, because every placed writeback of a full writeback table was padded
+  at once and each map page took a die group of its own. Placed writebacks
+  are now padded only once no page is left to stream out, and
+  ``test_gc_map_reserve`` checks the reserve under that load in CI (it
+  fails on the design without the change). With the change the same seed
+  earlier ran to cycle 2,300,000 with the pool never below 5 before it was
+  stopped for time.
 
 Missing features
 ----------------
@@ -128,8 +110,7 @@ Missed targets and timing
 Weaknesses
 ----------
 
-* The collector's mutant rows stay out of the CI mutant run while
-  ``test_gc_race`` fails. Rows m34 and m36 are caught by
+* Rows m34 and m36 of the mutant table are caught only by
   ``test_gc_mutants``, which runs on a bench of its own with two summary
   groups per superblock (``make test-groups``), because m34 changes the
   design only when a superblock holds more than one summary group. The
@@ -137,17 +118,23 @@ Weaknesses
   range of ``GC_VICTIMS`` takes one summary read for each victim, which
   holds only with one group, so ``test_gc_mutants`` replaces that range
   with one from the reads of first and last groups.
+* ``cfl_alloc`` hands die groups to ``cfl_fsch`` over one channel, whose
+  ready depends on room in the target die's program queue. A die group
+  whose die is busy with reads therefore holds back the programs of every
+  other die. In one traced run of the host-program-failure case with map
+  misses no program went to either die for 7,260 cycles. The specification
+  allows it, but it costs program bandwidth whenever map reads queue on
+  one die.
+* The bound of ``DIES + 4`` programs of a superblock offered after its
+  failed program was reported (section Failures of the specification) is
+  derived from a failure that reaches ``cfl_alloc`` 6 cycles after its DONE,
+  as seen in one trace. That delay was not proved fixed.
 * A retire report lists at most four failed die groups of a superblock. If
   more of its die groups fail, the retirement walk reads the others, and
   their units count as read failures. No L2P or directory entry points into
   a failed die group, so such a read costs only die time. Only
   ``gc_retire_many_fails`` allows such reads, and every other test flags a
   read of a failed page.
-* The victim choice waits four cycles after a release so that the released
-  superblock shows in the free pool level before the wear-leveling gate
-  reads it. It relies on the allocator counting a release within five
-  cycles. A slower count would make wear leveling stop without any other
-  effect.
 * The testbench checks both counts of every superblock only at the end of a
   garbage-collection test, with GC stopped, because it derives the expected
   counts from a read-back of every LBA.
