@@ -3,6 +3,7 @@ rtl/cfl_map_pkg.sv
 rtl/cfl_hmap_pkg.sv
 rtl/cfl_ram_sp.sv
 rtl/cfl_ram_1r1w.sv
+rtl/cfl_fifo.sv
 rtl/cfl_cmd_arb.sv
 rtl/cfl_cmd_encode.sv
 rtl/cfl_cmd_issue.sv
@@ -36,13 +37,11 @@ rtl/cfl_alloc_track.sv
 rtl/cfl_alloc_done.sv
 rtl/cfl_alloc.sv
 rtl/cfl_fsch_dieq.sv
-rtl/cfl_fsch_fifo.sv
 rtl/cfl_fsch_hdone.sv
 rtl/cfl_fsch_idfree.sv
 rtl/cfl_fsch_mergeq.sv
 rtl/cfl_fsch_optab.sv
 rtl/cfl_fsch.sv
-rtl/cfl_gc_fifo.sv
 rtl/cfl_gc_freelist.sv
 rtl/cfl_gc_bank.sv
 rtl/cfl_gc_check.sv
@@ -57,7 +56,6 @@ rtl/cfl_gc_select.sv
 rtl/cfl_gc.sv
 rtl/cfl_hmap_sha.sv
 rtl/cfl_hmap_mac.sv
-rtl/cfl_hmap_fifo.sv
 rtl/cfl_hmap_cam.sv
 rtl/cfl_hmap_dirty.sv
 rtl/cfl_hmap_verify.sv

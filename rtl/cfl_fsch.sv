@@ -136,6 +136,11 @@ module cfl_fsch
   logic zero_empty;
   logic slot_full;
   logic slot_empty;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ZERO_DEPTH+1)-1:0] zero_count;
+  logic [$clog2(SLOT_DEPTH+1)-1:0] slot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic hrd_accept;
   logic mrd_accept;
   logic grd_accept;
@@ -177,7 +182,7 @@ module cfl_fsch
   assign zero_push_entry.uid  = i_hrd.uid;
   assign zero_push_entry.slot = i_hrd.slot;
 
-  cfl_fsch_fifo #(
+  cfl_fifo #(
       .DEPTH(ZERO_DEPTH),
       .WIDTH($bits(zero_entry_t))
   ) u_zero (
@@ -188,7 +193,8 @@ module cfl_fsch
       .i_pop      (zero_grant),
       .o_head     (zero_head),
       .o_empty    (zero_empty),
-      .o_full     (zero_full)
+      .o_full     (zero_full),
+      .o_count    (zero_count)
   );
 
   // Queue slot reads apart from the dies as well, because the flash side
@@ -201,7 +207,7 @@ module cfl_fsch
   assign slot_push_entry.dest = i_mrd.mslot;
   assign slot_push_entry.src  = i_mrd.src_mslot;
 
-  cfl_fsch_fifo #(
+  cfl_fifo #(
       .DEPTH(SLOT_DEPTH),
       .WIDTH($bits(slot_entry_t))
   ) u_slot (
@@ -212,7 +218,8 @@ module cfl_fsch
       .i_pop      (slot_grant),
       .o_head     (slot_head),
       .o_empty    (slot_empty),
-      .o_full     (slot_full)
+      .o_full     (slot_full),
+      .o_count    (slot_count)
   );
 
   // Die queues

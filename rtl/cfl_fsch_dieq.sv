@@ -179,8 +179,15 @@ module cfl_fsch_dieq
   logic sr_pop;
   logic sr_empty;
   logic sr_full;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SREAD_DEPTH+1)-1:0] sr_count;
+  logic [$clog2(MREAD_DEPTH+1)-1:0] mr_count;
+  logic [$clog2(PROG_DEPTH+1)-1:0] pr_count;
+  logic [$clog2(ERASE_DEPTH+1)-1:0] er_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  cfl_fsch_fifo #(
+  cfl_fifo #(
       .DEPTH(SREAD_DEPTH),
       .WIDTH(SREAD_W)
   ) u_sread (
@@ -191,7 +198,8 @@ module cfl_fsch_dieq
       .i_pop      (sr_pop),
       .o_head     (sr_head),
       .o_empty    (sr_empty),
-      .o_full     (sr_full)
+      .o_full     (sr_full),
+      .o_count    (sr_count)
   );
 
   assign o_srd_room = !sr_full;
@@ -206,7 +214,7 @@ module cfl_fsch_dieq
   assign mr_push_entry.ppa   = i_mrd_ppa;
   assign mr_push_entry.mslot = i_mrd_mslot;
 
-  cfl_fsch_fifo #(
+  cfl_fifo #(
       .DEPTH(MREAD_DEPTH),
       .WIDTH(MREAD_W)
   ) u_mread (
@@ -217,7 +225,8 @@ module cfl_fsch_dieq
       .i_pop      (mr_pop),
       .o_head     (mr_head),
       .o_empty    (mr_empty),
-      .o_full     (mr_full)
+      .o_full     (mr_full),
+      .o_count    (mr_count)
   );
 
   assign o_mrd_room = !mr_full;
@@ -240,7 +249,7 @@ module cfl_fsch_dieq
   assign pr_push_entry.slot  = i_prog.slot;
   assign pr_push_entry.oob   = i_prog.oob;
 
-  cfl_fsch_fifo #(
+  cfl_fifo #(
       .DEPTH(PROG_DEPTH),
       .WIDTH(PROG_W)
   ) u_prog (
@@ -251,7 +260,8 @@ module cfl_fsch_dieq
       .i_pop      (pr_pop),
       .o_head     (pr_head),
       .o_empty    (pr_empty),
-      .o_full     (pr_full)
+      .o_full     (pr_full),
+      .o_count    (pr_count)
   );
 
   assign o_prog_room = !pr_full;
@@ -262,7 +272,7 @@ module cfl_fsch_dieq
   logic er_empty;
   logic er_full;
 
-  cfl_fsch_fifo #(
+  cfl_fifo #(
       .DEPTH(ERASE_DEPTH),
       .WIDTH(SB_W)
   ) u_erase (
@@ -273,7 +283,8 @@ module cfl_fsch_dieq
       .i_pop      (er_pop),
       .o_head     (er_head),
       .o_empty    (er_empty),
-      .o_full     (er_full)
+      .o_full     (er_full),
+      .o_count    (er_count)
   );
 
   assign o_erase_room = !er_full;

@@ -124,6 +124,12 @@ module cfl_gc_bank
   logic fetch_issue;
   logic start_empty;
   logic [$clog2(START_DEPTH+1)-1:0] start_count;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic start_full;
+  logic out_full;
+  logic page_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [K_W-1:0] start_head;
   logic start_pop;
   logic chase_pend_r;
@@ -316,7 +322,7 @@ module cfl_gc_bank
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(START_DEPTH),
       .WIDTH(K_W)
   ) u_start (
@@ -327,6 +333,7 @@ module cfl_gc_bank
       .i_pop      (start_pop),
       .o_head     (start_head),
       .o_empty    (start_empty),
+      .o_full     (start_full),
       .o_count    (start_count)
   );
 
@@ -366,7 +373,7 @@ module cfl_gc_bank
   assign chase_kind  = word_kind(beat_rdata, chase_k_r[UNIT_W-1:0]);
   assign chase_value = word_value(beat_rdata, chase_k_r[UNIT_W-1:0]);
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(K_W + 1 + LBA_W)
   ) u_out (
@@ -377,6 +384,7 @@ module cfl_gc_bank
       .i_pop      (out_pop),
       .o_head     (out_head),
       .o_empty    (out_empty),
+      .o_full     (out_full),
       .o_count    (out_count)
   );
 
@@ -451,7 +459,7 @@ module cfl_gc_bank
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(PAGE_DEPTH),
       .WIDTH(PAGE_FIELDS_W)
   ) u_page (
@@ -462,6 +470,7 @@ module cfl_gc_bank
       .i_pop      (o_page_valid && i_page_ready),
       .o_head     (page_head),
       .o_empty    (page_empty),
+      .o_full     (page_full),
       .o_count    (page_count)
   );
 

@@ -89,6 +89,12 @@ module cfl_gc_check
   logic [GC_PEND_W-1:0] id_head;
   logic id_alloc;
   logic [$clog2(OUT_DEPTH+1)-1:0] gchk_count;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic gchk_full;
+  logic gmchk_full;
+  logic pending_force_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic gchk_empty;
   logic [GCHK_W-1:0] gchk_head;
   logic gchk_room;
@@ -197,7 +203,7 @@ module cfl_gc_check
       .i_wdata(issue_context)
   );
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(GCHK_W)
   ) u_gchk (
@@ -208,6 +214,7 @@ module cfl_gc_check
       .i_pop      (o_gchk_valid && i_gchk_ready),
       .o_head     (gchk_head),
       .o_empty    (gchk_empty),
+      .o_full     (gchk_full),
       .o_count    (gchk_count)
   );
 
@@ -270,7 +277,7 @@ module cfl_gc_check
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(GMCHK_W)
   ) u_gmchk (
@@ -281,6 +288,7 @@ module cfl_gc_check
       .i_pop      (o_gmchk_valid && i_gmchk_ready),
       .o_head     (gmchk_head),
       .o_empty    (gmchk_empty),
+      .o_full     (gmchk_full),
       .o_count    (gmchk_count)
   );
 
@@ -289,7 +297,7 @@ module cfl_gc_check
   assign o_gmchk_ppa = gmchk_head[PPA_W-1:0];
 
   // Match answers to checks in issue order
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(MAP_DEPTH),
       .WIDTH(RECORD_W)
   ) u_records (
@@ -300,15 +308,15 @@ module cfl_gc_check
       .i_pop      (i_gmchk_rsp_valid),
       .o_head     (record_head_bits),
       .o_empty    (record_empty),
+      .o_full     (record_full),
       .o_count    (record_count)
   );
 
-  assign record_full = (int'(record_count) == MAP_DEPTH);
   assign record_head = record_t'(record_head_bits);
   assign force_push  = i_gmchk_rsp_valid && !record_head.poll && i_gmchk_rsp_live;
   assign retire_poll = i_gmchk_rsp_valid && record_head.poll && !i_gmchk_rsp_live;
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(MAP_DEPTH),
       .WIDTH(GMCHK_W)
   ) u_pending_forces (
@@ -319,6 +327,7 @@ module cfl_gc_check
       .i_pop      (force_load),
       .o_head     (pending_force_head),
       .o_empty    (pending_force_empty),
+      .o_full     (pending_force_full),
       .o_count    (pending_force_count)
   );
 

@@ -183,7 +183,10 @@ module cfl_gc_engine
   logic [2*PPN_W-1:0] range_push_data;
   logic range_empty;
   logic range_full;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RANGE_DEPTH+1)-1:0] range_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [2*PPN_W-1:0] range_head;
   logic range_pop;
   logic gen_valid_r;
@@ -444,7 +447,7 @@ module cfl_gc_engine
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(RANGE_DEPTH),
       .WIDTH(2 * PPN_W)
   ) u_ranges (
@@ -455,12 +458,11 @@ module cfl_gc_engine
       .i_pop      (range_pop),
       .o_head     (range_head),
       .o_empty    (range_empty),
+      .o_full     (range_full),
       .o_count    (range_count)
   );
 
-  assign range_full = (int'(range_count) == RANGE_DEPTH);
-
-  assign range_pop  = !gen_valid_r && !range_empty;
+  assign range_pop = !gen_valid_r && !range_empty;
 
   // Keep the die groups whose program failed in a retire victim. The walk
   // steps over their plane pages without reading them.

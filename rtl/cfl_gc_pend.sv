@@ -134,18 +134,26 @@ module cfl_gc_pend
   logic relq_push;
   logic relq_empty;
   logic relq_full;
-  logic [$clog2(SMALL_DEPTH+1)-1:0] relq_count;
   logic [RELQ_W-1:0] relq_head;
   logic lost_push;
   logic lost_empty;
   logic lost_full;
-  logic [$clog2(SMALL_DEPTH+1)-1:0] lost_count;
   logic [GC_PEND_W-1:0] lost_head;
   logic doneq_push;
   logic doneq_pop;
   logic doneq_empty;
   logic [DONEQ_W-1:0] doneq_head;
   logic [GC_PEND_W:0] doneq_count;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(SMALL_DEPTH+1)-1:0] relq_count;
+  logic [$clog2(SMALL_DEPTH+1)-1:0] lost_count;
+  logic doneq_full;
+  logic reloc_full;
+  logic cas_full;
+  logic reread_full;
+  logic commit_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic done_take;
   logic done_load;
   logic done_bypass;
@@ -315,14 +323,12 @@ module cfl_gc_pend
   );
 
   // Queue units that were read
-  assign relq_full = (int'(relq_count) == SMALL_DEPTH);
-  assign lost_full = (int'(lost_count) == SMALL_DEPTH);
   assign o_relq_ready = !relq_full;
   assign relq_push = i_relq_valid && !relq_full;
   assign o_lost_ready = !lost_full;
   assign lost_push = i_lost_valid && !lost_full;
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(SMALL_DEPTH),
       .WIDTH(RELQ_W)
   ) u_relq (
@@ -333,10 +339,11 @@ module cfl_gc_pend
       .i_pop      (select_valid && (select == SRC_RELQ)),
       .o_head     (relq_head),
       .o_empty    (relq_empty),
+      .o_full     (relq_full),
       .o_count    (relq_count)
   );
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(SMALL_DEPTH),
       .WIDTH(GC_PEND_W)
   ) u_lostq (
@@ -347,6 +354,7 @@ module cfl_gc_pend
       .i_pop      (select_valid && (select == SRC_LOST)),
       .o_head     (lost_head),
       .o_empty    (lost_empty),
+      .o_full     (lost_full),
       .o_count    (lost_count)
   );
 
@@ -361,7 +369,7 @@ module cfl_gc_pend
   assign done_bypass = done_load && doneq_empty && evt_done;
   assign doneq_push  = evt_done && !done_bypass;
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(TAG_COUNT),
       .WIDTH(DONEQ_W)
   ) u_doneq (
@@ -372,6 +380,7 @@ module cfl_gc_pend
       .i_pop      (doneq_pop),
       .o_head     (doneq_head),
       .o_empty    (doneq_empty),
+      .o_full     (doneq_full),
       .o_count    (doneq_count)
   );
 
@@ -479,7 +488,7 @@ module cfl_gc_pend
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(RELOC_W)
   ) u_reloc_out (
@@ -490,10 +499,11 @@ module cfl_gc_pend
       .i_pop      (o_reloc_valid && i_reloc_ready),
       .o_head     (reloc_head),
       .o_empty    (reloc_empty),
+      .o_full     (reloc_full),
       .o_count    (reloc_count)
   );
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(CAS_W)
   ) u_cas_out (
@@ -504,10 +514,11 @@ module cfl_gc_pend
       .i_pop      (cas_take && take_immediate),
       .o_head     (cas_head),
       .o_empty    (cas_empty),
+      .o_full     (cas_full),
       .o_count    (cas_count)
   );
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(REREAD_W)
   ) u_reread_out (
@@ -518,6 +529,7 @@ module cfl_gc_pend
       .i_pop      (o_reread_valid && i_reread_ready),
       .o_head     (reread_head),
       .o_empty    (reread_empty),
+      .o_full     (reread_full),
       .o_count    (reread_count)
   );
 
@@ -714,7 +726,7 @@ module cfl_gc_pend
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(CAS_W)
   ) u_commit_out (
@@ -725,6 +737,7 @@ module cfl_gc_pend
       .i_pop      (cas_take && !take_immediate),
       .o_head     (commit_head),
       .o_empty    (commit_empty),
+      .o_full     (commit_full),
       .o_count    (commit_count)
   );
 

@@ -137,6 +137,14 @@ module cfl_gc_read
   logic [GC_SLOT_W-1:0] live_slot;
   logic live_pop;
   logic [$clog2(GC_SLOTS+1)-1:0] live_count;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic live_full;
+  logic grd_full;
+  logic done_full;
+  logic wchk_full;
+  logic wmap_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [GC_SLOTS-1:0][LBA_W-1:0] walk_lba_r;
   ppa_t [GC_SLOTS-1:0] walk_ppa_r;
 
@@ -247,7 +255,7 @@ module cfl_gc_read
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(GC_SLOTS),
       .WIDTH(GC_SLOT_W)
   ) u_walk_live (
@@ -258,6 +266,7 @@ module cfl_gc_read
       .i_pop      (live_pop),
       .o_head     (live_slot),
       .o_empty    (live_empty),
+      .o_full     (live_full),
       .o_count    (live_count)
   );
 
@@ -339,7 +348,7 @@ module cfl_gc_read
     end
   end
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(GRD_DEPTH),
       .WIDTH(GRD_W)
   ) u_grd (
@@ -350,6 +359,7 @@ module cfl_gc_read
       .i_pop      (o_grd_valid && i_grd_ready),
       .o_head     (grd_head),
       .o_empty    (grd_empty),
+      .o_full     (grd_full),
       .o_count    (grd_count)
   );
 
@@ -368,7 +378,7 @@ module cfl_gc_read
   end
 
   // Queue completions, which arrive without a ready
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(RIDS),
       .WIDTH(DONE_W)
   ) u_done (
@@ -379,6 +389,7 @@ module cfl_gc_read
       .i_pop      (step && last_unit),
       .o_head     (done_head),
       .o_empty    (done_empty),
+      .o_full     (done_full),
       .o_count    (done_count)
   );
 
@@ -453,7 +464,7 @@ module cfl_gc_read
   assign wchk_room = (int'(wchk_count) < CHECK_DEPTH);
   assign wmap_room = (int'(wmap_count) < CHECK_DEPTH);
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(CHECK_DEPTH),
       .WIDTH(WCHK_W)
   ) u_wchk (
@@ -464,6 +475,7 @@ module cfl_gc_read
       .i_pop      (o_wchk_valid && i_wchk_ready),
       .o_head     (wchk_head),
       .o_empty    (wchk_empty),
+      .o_full     (wchk_full),
       .o_count    (wchk_count)
   );
 
@@ -472,7 +484,7 @@ module cfl_gc_read
   assign o_wchk_lba   = wchk_head[PPA_W+:LBA_W];
   assign o_wchk_ppa   = wchk_head[PPA_W-1:0];
 
-  cfl_gc_fifo #(
+  cfl_fifo #(
       .DEPTH(CHECK_DEPTH),
       .WIDTH(WMAP_W)
   ) u_wmap (
@@ -483,6 +495,7 @@ module cfl_gc_read
       .i_pop      (o_wmap_valid && i_wmap_ready),
       .o_head     (wmap_head),
       .o_empty    (wmap_empty),
+      .o_full     (wmap_full),
       .o_count    (wmap_count)
   );
 

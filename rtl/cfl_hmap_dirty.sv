@@ -32,6 +32,7 @@ module cfl_hmap_dirty
 );
 
   localparam int CHECK_W = $bits(hcheck_t);
+  localparam int CHECK_COUNT_W = $clog2(CHECKS + 1);
 
   // Slot table
   logic    [       HM_SLOTS-1:0]                    active_r;
@@ -65,6 +66,10 @@ module cfl_hmap_dirty
   hcheck_t                                          check_head;
   logic                                             check_empty;
   logic                                             check_full;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [  CHECK_COUNT_W-1:0]                    check_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                             check_needs_read;
   logic                                             read_check;
   logic                                             decided_pop;
@@ -140,7 +145,7 @@ module cfl_hmap_dirty
   assign set_counts = write_valid_r && !old_bit;
 
   // Queue checks
-  cfl_hmap_fifo #(
+  cfl_fifo #(
       .DEPTH(CHECKS),
       .WIDTH(CHECK_W)
   ) u_checks (
@@ -151,7 +156,8 @@ module cfl_hmap_dirty
       .i_pop      (check_pop),
       .o_head     (check_head),
       .o_empty    (check_empty),
-      .o_full     (check_full)
+      .o_full     (check_full),
+      .o_count    (check_count)
   );
 
   // Give the port to the set write, the clear, a check read, then a set read

@@ -36,12 +36,17 @@ module cfl_hmap_verify
 
   localparam int REQ_W = $bits(hvr_req_t);
   localparam int CONTEXT_W = $clog2(CONTEXTS);
+  localparam int FILL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int UNITS = 2 ** UID_W;
 
   // Request queue
   hvr_req_t                            head;
   logic                                queue_empty;
   logic                                queue_full;
+  // FIFO outputs left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [   FILL_W-1:0]            queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                push;
   logic                                pop;
   logic                                head_fails_tag;
@@ -89,7 +94,7 @@ module cfl_hmap_verify
   assign o_hvr_ready = i_enable && !queue_full;
   assign push = i_hvr_valid && o_hvr_ready;
 
-  cfl_hmap_fifo #(
+  cfl_fifo #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(REQ_W)
   ) u_queue (
@@ -100,7 +105,8 @@ module cfl_hmap_verify
       .i_pop      (pop),
       .o_head     (head),
       .o_empty    (queue_empty),
-      .o_full     (queue_full)
+      .o_full     (queue_full),
+      .o_count    (queue_count)
   );
 
   // Answer TAG at once without a key or with an old epoch

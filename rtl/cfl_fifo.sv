@@ -1,20 +1,21 @@
-// Scheduler flop FIFO
-module cfl_fsch_fifo #(
-    parameter int DEPTH = 4,
-    parameter int WIDTH = 8
+// Flop FIFO
+module cfl_fifo #(
+    parameter  int DEPTH   = 4,
+    parameter  int WIDTH   = 8,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_push,
-    input  logic [WIDTH-1:0] i_push_data,
-    input  logic             i_pop,
-    output logic [WIDTH-1:0] o_head,
-    output logic             o_empty,
-    output logic             o_full
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_push,
+    input  logic [  WIDTH-1:0] i_push_data,
+    input  logic               i_pop,
+    output logic [  WIDTH-1:0] o_head,
+    output logic               o_empty,
+    output logic               o_full,
+    output logic [COUNT_W-1:0] o_count
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic [DEPTH-1:0][WIDTH-1:0] data_r;
   logic [PTR_W-1:0] rd_ptr_r;
@@ -61,14 +62,30 @@ module cfl_fsch_fifo #(
   assign o_head  = data_r[rd_ptr_r];
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == COUNT_W'(DEPTH));
+  assign o_count = count_r;
 
 `ifndef SYNTHESIS
+  if (DEPTH < 1) begin : g_bad_depth
+    $error("cfl_fifo needs a DEPTH of at least 1");
+  end
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop)
+  else $error("cfl_fifo: push into a full FIFO");
+
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  else $error("cfl_fifo: pop of an empty FIFO");
+
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+  // The head entry stays until it is popped
+  a_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_empty && !i_pop |=> !o_empty && $stable(
+      o_head
+  ));
 `endif
 
 endmodule
