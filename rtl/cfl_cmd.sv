@@ -79,7 +79,7 @@ module cfl_cmd
 );
 
   localparam logic [LBA_W:0] LBA_LIMIT = (LBA_W + 1)'(USER_LBAS);
-  localparam int SPLIT_INDEX_W = $clog2(TAGS);
+  localparam int FILL_W = $clog2(TAGS + 1);
 
   localparam int TAG_STATES = 6;
   localparam int TAG_STATE_W = $clog2(TAG_STATES);
@@ -102,108 +102,111 @@ module cfl_cmd
   } split_cmd_t;
 
   // Intake
-  logic                         take;
-  logic                         cmd_valid_r;
-  split_cmd_t                   cmd_r;
-  hmentry_t                     cmd_entry_r;
-  logic                         cmd_busy_at_take_r;
-  logic                         cmd_read_only_r;
-  logic       [        WBI_W:0] cmd_head_r;
-  logic       [        WBI_W:0] cmd_tail_r;
+  logic                     take;
+  logic                     cmd_valid_r;
+  split_cmd_t               cmd_r;
+  hmentry_t                 cmd_entry_r;
+  logic                     cmd_busy_at_take_r;
+  logic                     cmd_read_only_r;
+  logic       [    WBI_W:0] cmd_head_r;
+  logic       [    WBI_W:0] cmd_tail_r;
 
   // Decode
-  logic       [        LBA_W:0] range_end;
-  logic                         length_ok;
-  logic                         range_ok;
-  logic                         lba_ok;
-  logic                         legal;
-  logic                         cmd_busy;
-  logic                         cmd_writer;
-  logic                         cmd_unit_op;
-  logic                         accept;
-  logic                         act_invalid;
-  logic                         act_read_only;
-  logic                         act_host_map;
-  logic                         act_host_map_send;
-  logic                         act_flush;
-  logic                         act_units;
-  logic                         act_immediate;
-  hstat_e                       immediate_status;
-  logic                         evt_busy_tag_r;
-  logic                         evt_invalid_r;
+  logic       [    LBA_W:0] range_end;
+  logic                     length_ok;
+  logic                     range_ok;
+  logic                     lba_ok;
+  logic                     legal;
+  logic                     cmd_busy;
+  logic                     cmd_writer;
+  logic                     cmd_unit_op;
+  logic                     accept;
+  logic                     act_invalid;
+  logic                     act_read_only;
+  logic                     act_host_map;
+  logic                     act_host_map_send;
+  logic                     act_flush;
+  logic                     act_units;
+  logic                     act_immediate;
+  hstat_e                   immediate_status;
+  logic                     evt_busy_tag_r;
+  logic                     evt_invalid_r;
 
   // Tag table
-  tag_state_e                   tag_state_r        [TAGS];
-  tag_state_e                   tag_state_nxt      [TAGS];
-  hstat_e                       status_r           [TAGS];
-  hstat_e                       status_nxt         [TAGS];
-  logic       [      LEN_W-1:0] units_left_r       [TAGS];
-  logic       [      LEN_W-1:0] units_left_nxt     [TAGS];
-  logic       [        WBI_W:0] flush_head_r       [TAGS];
-  logic       [      WBI_W-1:0] flush_newest_r     [TAGS];
-  logic       [      WBI_W-1:0] flush_pad_wbi;
-  logic       [       TAGS-1:0] flush_pad_r;
-  logic       [       TAGS-1:0] flush_pad_nxt;
-  logic       [       TAGS-1:0] tag_busy;
-  logic       [       TAGS-1:0] flush_reached;
-  logic       [       TAGS-1:0] response_request;
+  tag_state_e               tag_state_r        [TAGS];
+  tag_state_e               tag_state_nxt      [TAGS];
+  hstat_e                   status_r           [TAGS];
+  hstat_e                   status_nxt         [TAGS];
+  logic       [  LEN_W-1:0] units_left_r       [TAGS];
+  logic       [  LEN_W-1:0] units_left_nxt     [TAGS];
+  logic       [    WBI_W:0] flush_head_r       [TAGS];
+  logic       [  WBI_W-1:0] flush_newest_r     [TAGS];
+  logic       [  WBI_W-1:0] flush_pad_wbi;
+  logic       [   TAGS-1:0] flush_pad_r;
+  logic       [   TAGS-1:0] flush_pad_nxt;
+  logic       [   TAGS-1:0] tag_busy;
+  logic       [   TAGS-1:0] flush_reached;
+  logic       [   TAGS-1:0] response_request;
 
   // Splitter
-  split_cmd_t                   split_fifo_r       [TAGS];
-  logic       [SPLIT_INDEX_W:0] split_write_r;
-  logic       [SPLIT_INDEX_W:0] split_read_r;
-  logic                         split_empty;
-  logic                         split_pop;
-  split_cmd_t                   split_head;
-  logic                         unit_valid_r;
-  logic                         unit_valid_nxt;
-  logic       [      TAG_W-1:0] unit_tag_r;
-  hop_e                         unit_op_r;
-  logic       [      LBA_W-1:0] unit_lba_r;
-  logic       [    HSLOT_W-1:0] unit_slot_r;
-  logic       [      LEN_W-1:0] unit_left_r;
-  logic                         unit_ready;
-  logic                         unit_insert;
-  logic                         unit_last;
+  logic                     split_empty;
+  logic                     split_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [ FILL_W-1:0] split_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     split_pop;
+  split_cmd_t               split_head;
+  logic                     unit_valid_r;
+  logic                     unit_valid_nxt;
+  logic       [  TAG_W-1:0] unit_tag_r;
+  hop_e                     unit_op_r;
+  logic       [  LBA_W-1:0] unit_lba_r;
+  logic       [HSLOT_W-1:0] unit_slot_r;
+  logic       [  LEN_W-1:0] unit_left_r;
+  logic                     unit_ready;
+  logic                     unit_insert;
+  logic                     unit_last;
 
   // Completed units
-  logic                         done_valid;
-  logic       [      TAG_W-1:0] done_tag;
-  logic                         done_integrity;
-  logic                         done_media;
+  logic                     done_valid;
+  logic       [  TAG_W-1:0] done_tag;
+  logic                     done_integrity;
+  logic                     done_media;
 
   // Host-map commands
-  hmc_req_t                     hmc_fifo_r         [TAGS];
-  logic       [SPLIT_INDEX_W:0] hmc_write_r;
-  logic       [SPLIT_INDEX_W:0] hmc_read_r;
-  hmc_req_t                     hmc_push;
-  logic                         hmc_fire;
-  logic                         hmr_fire;
+  hmc_req_t                 hmc_push;
+  logic                     hmc_empty;
+  logic                     hmc_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [ FILL_W-1:0] hmc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     hmc_fire;
+  logic                     hmr_fire;
 
   // Responses
-  logic                         response_any;
-  logic       [       TAGS-1:0] response_grant;
-  logic       [      TAG_W-1:0] response_index;
-  logic                         response_load;
-  logic                         rsp_valid_r;
-  logic                         rsp_valid_nxt;
-  hrsp_t                        rsp_r;
-  logic                         rsp_fire;
+  logic                     response_any;
+  logic       [   TAGS-1:0] response_grant;
+  logic       [  TAG_W-1:0] response_index;
+  logic                     response_load;
+  logic                     rsp_valid_r;
+  logic                     rsp_valid_nxt;
+  hrsp_t                    rsp_r;
+  logic                     rsp_fire;
 
   // Pads
-  logic                         unit_pad_valid;
-  logic                         unit_pad_ready;
-  logic       [      WBI_W-1:0] unit_pad_wbi;
-  logic                         flush_pad_any;
-  logic       [       TAGS-1:0] flush_pad_grant;
-  logic                         padw_open;
-  logic                         pick_flush_pad;
-  logic                         flush_pad_load;
-  logic                         padw_valid_r;
-  logic                         padw_valid_nxt;
-  logic       [      WBI_W-1:0] padw_wbi_r;
-  logic                         pad_turn_flush_r;
-  logic                         pad_turn_flush_nxt;
+  logic                     unit_pad_valid;
+  logic                     unit_pad_ready;
+  logic       [  WBI_W-1:0] unit_pad_wbi;
+  logic                     flush_pad_any;
+  logic       [   TAGS-1:0] flush_pad_grant;
+  logic                     padw_open;
+  logic                     pick_flush_pad;
+  logic                     flush_pad_load;
+  logic                     padw_valid_r;
+  logic                     padw_valid_nxt;
+  logic       [  WBI_W-1:0] padw_wbi_r;
+  logic                     pad_turn_flush_r;
+  logic                     pad_turn_flush_nxt;
 
   // Accept commands once the block is ready
   // The reset gates the ready itself, because the ready input can still be high in the first
@@ -290,31 +293,23 @@ module cfl_cmd
   end
 
   assign o_evt_busy_tag = evt_busy_tag_r;
-  assign o_evt_invalid = evt_invalid_r;
+  assign o_evt_invalid  = evt_invalid_r;
 
   // Queue unit commands for the splitter
-  assign split_empty = split_write_r == split_read_r;
-  assign split_head = split_fifo_r[split_read_r[SPLIT_INDEX_W-1:0]];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      split_write_r <= '0;
-      split_read_r  <= '0;
-    end else begin
-      if (act_units) begin
-        split_write_r <= split_write_r + 1'b1;
-      end
-      if (split_pop) begin
-        split_read_r <= split_read_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act_units) begin
-      split_fifo_r[split_write_r[SPLIT_INDEX_W-1:0]] <= cmd_r;
-    end
-  end
+  cfl_fifo #(
+      .DEPTH(TAGS),
+      .WIDTH($bits(split_cmd_t))
+  ) u_split (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (act_units),
+      .i_push_data(cmd_r),
+      .i_pop      (split_pop),
+      .o_head     (split_head),
+      .o_empty    (split_empty),
+      .o_full     (split_full),
+      .o_count    (split_count)
+  );
 
   // Queue EXPORT and DEACTIVATE for the host-held map in acceptance order
   // The queue holds one command a tag, so it never overflows.
@@ -322,28 +317,22 @@ module cfl_cmd
   assign hmc_push.tag = cmd_r.tag;
   assign hmc_push.subregion = SUBREGION_W'(cmd_r.lba >> SUBREGION_OFS_W);
   assign hmc_fire = o_hmc_valid && i_hmc_ready;
-  assign o_hmc_valid = hmc_write_r != hmc_read_r;
-  assign o_hmc = hmc_fifo_r[hmc_read_r[SPLIT_INDEX_W-1:0]];
+  assign o_hmc_valid = !hmc_empty;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hmc_write_r <= '0;
-      hmc_read_r  <= '0;
-    end else begin
-      if (act_host_map_send) begin
-        hmc_write_r <= hmc_write_r + 1'b1;
-      end
-      if (hmc_fire) begin
-        hmc_read_r <= hmc_read_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (act_host_map_send) begin
-      hmc_fifo_r[hmc_write_r[SPLIT_INDEX_W-1:0]] <= hmc_push;
-    end
-  end
+  cfl_fifo #(
+      .DEPTH(TAGS),
+      .WIDTH($bits(hmc_req_t))
+  ) u_hmc (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (act_host_map_send),
+      .i_push_data(hmc_push),
+      .i_pop      (hmc_fire),
+      .o_head     (o_hmc),
+      .o_empty    (hmc_empty),
+      .o_full     (hmc_full),
+      .o_count    (hmc_count)
+  );
 
   // Take host-map responses as they come
   assign o_hmr_ready = i_rst_n;
@@ -692,17 +681,10 @@ module cfl_cmd
   assert property (p_unit_tag_busy);
 
   property p_split_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        act_units |-> (split_write_r - split_read_r) < (SPLIT_INDEX_W + 1)'(TAGS);
+    @(posedge i_clk) disable iff (!i_rst_n) act_units |-> !split_full;
   endproperty
   a_split_no_overflow :
   assert property (p_split_no_overflow);
-
-  property p_split_no_underflow;
-    @(posedge i_clk) disable iff (!i_rst_n) split_pop |-> !split_empty;
-  endproperty
-  a_split_no_underflow :
-  assert property (p_split_no_underflow);
 
   logic [TAGS-1:0] flush_waiting;
 
@@ -727,8 +709,7 @@ module cfl_cmd
   assert property (p_hmc_stable);
 
   property p_hmc_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        act_host_map_send |-> (hmc_write_r - hmc_read_r) < (SPLIT_INDEX_W + 1)'(TAGS);
+    @(posedge i_clk) disable iff (!i_rst_n) act_host_map_send |-> !hmc_full;
   endproperty
   a_hmc_no_overflow :
   assert property (p_hmc_no_overflow);
