@@ -11,6 +11,10 @@ rtl/cfl_cmd_hazard.sv
 rtl/cfl_cmd_read.sv
 rtl/cfl_cmd_retire.sv
 rtl/cfl_cmd_verify.sv
+rtl/cfl_cmd_units.sv
+rtl/cfl_cmd_split.sv
+rtl/cfl_cmd_pad.sv
+rtl/cfl_cmd_respond.sv
 rtl/cfl_cmd_cam.sv
 rtl/cfl_cmd.sv
 rtl/cfl_map_banks.sv

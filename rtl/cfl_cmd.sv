@@ -99,12 +99,12 @@ module cfl_cmd
     logic [LBA_W-1:0]   lba;
     logic [LEN_W-1:0]   len;
     logic [HSLOT_W-1:0] slot;
-  } split_cmd_t;
+  } cmd_t;
 
   // Intake
   logic                     take;
   logic                     cmd_valid_r;
-  split_cmd_t               cmd_r;
+  cmd_t                     cmd_r;
   hmentry_t                 cmd_entry_r;
   logic                     cmd_busy_at_take_r;
   logic                     cmd_read_only_r;
@@ -140,8 +140,6 @@ module cfl_cmd
   logic       [  LEN_W-1:0] units_left_r       [TAGS];
   logic       [  LEN_W-1:0] units_left_nxt     [TAGS];
   logic       [    WBI_W:0] flush_head_r       [TAGS];
-  logic       [  WBI_W-1:0] flush_newest_r     [TAGS];
-  logic       [  WBI_W-1:0] flush_pad_wbi;
   logic       [   TAGS-1:0] flush_pad_r;
   logic       [   TAGS-1:0] flush_pad_nxt;
   logic       [   TAGS-1:0] tag_busy;
@@ -149,23 +147,12 @@ module cfl_cmd
   logic       [   TAGS-1:0] response_request;
 
   // Splitter
-  logic                     split_empty;
-  logic                     split_full;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [ FILL_W-1:0] split_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                     split_pop;
-  split_cmd_t               split_head;
-  logic                     unit_valid_r;
-  logic                     unit_valid_nxt;
-  logic       [  TAG_W-1:0] unit_tag_r;
-  hop_e                     unit_op_r;
-  logic       [  LBA_W-1:0] unit_lba_r;
-  logic       [HSLOT_W-1:0] unit_slot_r;
-  logic       [  LEN_W-1:0] unit_left_r;
+  logic                     unit_valid;
   logic                     unit_ready;
-  logic                     unit_insert;
-  logic                     unit_last;
+  logic       [  TAG_W-1:0] unit_tag;
+  hop_e                     unit_op;
+  logic       [  LBA_W-1:0] unit_lba;
+  logic       [HSLOT_W-1:0] unit_slot;
 
   // Completed units
   logic                     done_valid;
@@ -184,29 +171,16 @@ module cfl_cmd
   logic                     hmr_fire;
 
   // Responses
-  logic                     response_any;
   logic       [   TAGS-1:0] response_grant;
-  logic       [  TAG_W-1:0] response_index;
   logic                     response_load;
-  logic                     rsp_valid_r;
-  logic                     rsp_valid_nxt;
-  hrsp_t                    rsp_r;
   logic                     rsp_fire;
 
   // Pads
   logic                     unit_pad_valid;
   logic                     unit_pad_ready;
   logic       [  WBI_W-1:0] unit_pad_wbi;
-  logic                     flush_pad_any;
   logic       [   TAGS-1:0] flush_pad_grant;
-  logic                     padw_open;
-  logic                     pick_flush_pad;
   logic                     flush_pad_load;
-  logic                     padw_valid_r;
-  logic                     padw_valid_nxt;
-  logic       [  WBI_W-1:0] padw_wbi_r;
-  logic                     pad_turn_flush_r;
-  logic                     pad_turn_flush_nxt;
 
   // Accept commands once the block is ready
   // The reset gates the ready itself, because the ready input can still be high in the first
@@ -295,20 +269,22 @@ module cfl_cmd
   assign o_evt_busy_tag = evt_busy_tag_r;
   assign o_evt_invalid  = evt_invalid_r;
 
-  // Queue unit commands for the splitter
-  cfl_fifo #(
-      .DEPTH(TAGS),
-      .WIDTH($bits(split_cmd_t))
-  ) u_split (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (act_units),
-      .i_push_data(cmd_r),
-      .i_pop      (split_pop),
-      .o_head     (split_head),
-      .o_empty    (split_empty),
-      .o_full     (split_full),
-      .o_count    (split_count)
+  // Split unit commands into units
+  cfl_cmd_split u_split (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (act_units),
+      .i_cmd_tag   (cmd_r.tag),
+      .i_cmd_op    (cmd_r.op),
+      .i_cmd_lba   (cmd_r.lba),
+      .i_cmd_len   (cmd_r.len),
+      .i_cmd_slot  (cmd_r.slot),
+      .o_unit_valid(unit_valid),
+      .i_unit_ready(unit_ready),
+      .o_unit_tag  (unit_tag),
+      .o_unit_op   (unit_op),
+      .o_unit_lba  (unit_lba),
+      .o_unit_slot (unit_slot)
   );
 
   // Queue EXPORT and DEACTIVATE for the host-held map in acceptance order
@@ -338,54 +314,18 @@ module cfl_cmd
   assign o_hmr_ready = i_rst_n;
   assign hmr_fire = i_hmr_valid && o_hmr_ready;
 
-  // Split into units
-  assign unit_insert = unit_valid_r && unit_ready;
-  assign unit_last = unit_left_r == LEN_W'(1);
-  assign split_pop = !split_empty && (!unit_valid_r || (unit_insert && unit_last));
-
-  always_comb begin
-    unit_valid_nxt = unit_valid_r;
-    if (split_pop) begin
-      unit_valid_nxt = 1'b1;
-    end else if (unit_insert && unit_last) begin
-      unit_valid_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unit_valid_r <= 1'b0;
-    end else begin
-      unit_valid_r <= unit_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (split_pop) begin
-      unit_tag_r  <= split_head.tag;
-      unit_op_r   <= split_head.op;
-      unit_lba_r  <= split_head.lba;
-      unit_slot_r <= split_head.slot;
-      unit_left_r <= split_head.len;
-    end else if (unit_insert) begin
-      unit_lba_r  <= unit_lba_r + 1'b1;
-      unit_slot_r <= unit_slot_r + 1'b1;
-      unit_left_r <= unit_left_r - 1'b1;
-    end
-  end
-
   // Unit table
   cfl_cmd_cam #(
       .HOST_MAP_EN(HOST_MAP_EN)
   ) u_cam (
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
-      .i_ins_valid             (unit_valid_r),
+      .i_ins_valid             (unit_valid),
       .o_ins_ready             (unit_ready),
-      .i_ins_op                (unit_op_r),
-      .i_ins_tag               (unit_tag_r),
-      .i_ins_lba               (unit_lba_r),
-      .i_ins_slot              (unit_slot_r),
+      .i_ins_op                (unit_op),
+      .i_ins_tag               (unit_tag),
+      .i_ins_lba               (unit_lba),
+      .i_ins_slot              (unit_slot),
       .o_ureq_valid            (o_ureq_valid),
       .i_ureq_ready            (i_ureq_ready),
       .o_ureq                  (o_ureq),
@@ -501,7 +441,7 @@ module cfl_cmd
           end
         end
         TAG_SENT: begin
-          if (rsp_fire && (rsp_r.tag == TAG_W'(tag))) begin
+          if (rsp_fire && (o_rsp.tag == TAG_W'(tag))) begin
             tag_state_nxt[tag] = TAG_FREE;
           end
         end
@@ -526,141 +466,50 @@ module cfl_cmd
     end
   end
 
-  // Keep the newest entry beside the head, so that the pad path has no subtract
+  // Record the write-buffer head of each flush
   always_ff @(posedge i_clk) begin
     if (act_flush) begin
-      flush_head_r[cmd_r.tag]   <= cmd_head_r;
-      flush_newest_r[cmd_r.tag] <= cmd_head_r[WBI_W-1:0] - 1'b1;
+      flush_head_r[cmd_r.tag] <= cmd_head_r;
     end
   end
 
   // Send responses
-  cfl_cmd_arb #(
-      .REQUESTERS(TAGS)
-  ) u_response_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(response_request),
-      .i_advance(response_load),
-      .o_valid  (response_any),
-      .o_grant  (response_grant)
+  cfl_cmd_respond u_respond (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_request       (response_request),
+      .i_status        (status_r),
+      .o_grant         (response_grant),
+      .o_load          (response_load),
+      .i_hint_valid    (i_hint_valid),
+      .o_hint_ready    (o_hint_ready),
+      .i_hint_subregion(i_hint_subregion),
+      .o_rsp_valid     (o_rsp_valid),
+      .i_rsp_ready     (i_rsp_ready),
+      .o_rsp           (o_rsp)
   );
 
-  cfl_cmd_encode #(
-      .WIDTH(TAGS)
-  ) u_response_encode (
-      .i_onehot(response_grant),
-      .o_index (response_index)
-  );
-
-  assign rsp_fire = rsp_valid_r && i_rsp_ready;
-
-  // Skip a load in the cycle a hint is taken, so that the next response sees the hint that
-  // the host-held map offers after it.
-  assign response_load = response_any && (!rsp_valid_r || i_rsp_ready) && !o_hint_ready;
-  assign rsp_valid_nxt = response_load || (rsp_valid_r && !i_rsp_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-    end else begin
-      rsp_valid_r <= rsp_valid_nxt;
-    end
-  end
-
-  // Attach the pending reload hint to the response being loaded
-  always_ff @(posedge i_clk) begin
-    if (response_load) begin
-      rsp_r.tag <= response_index;
-      rsp_r.status <= status_r[response_index];
-      rsp_r.hint_valid <= i_hint_valid;
-      rsp_r.hint_subregion <= i_hint_valid ? i_hint_subregion : '0;
-    end
-  end
-
-  assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
-
-  // Take the hint when its response is accepted
-  // A hint that changed while its response waited stays pending and goes out again.
-  assign o_hint_ready = rsp_fire && rsp_r.hint_valid && i_hint_valid
-      && (i_hint_subregion == rsp_r.hint_subregion);
+  assign rsp_fire = o_rsp_valid && i_rsp_ready;
 
   // Merge unit and flush pads
-  cfl_cmd_arb #(
-      .REQUESTERS(TAGS)
-  ) u_flush_pad_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(flush_pad_r),
-      .i_advance(flush_pad_load),
-      .o_valid  (flush_pad_any),
-      .o_grant  (flush_pad_grant)
+  cfl_cmd_pad u_pad (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush_write  (act_flush),
+      .i_flush_tag    (cmd_r.tag),
+      .i_flush_head   (cmd_head_r[WBI_W-1:0]),
+      .i_flush_request(flush_pad_r),
+      .o_flush_grant  (flush_pad_grant),
+      .o_flush_load   (flush_pad_load),
+      .i_unit_valid   (unit_pad_valid),
+      .o_unit_ready   (unit_pad_ready),
+      .i_unit_wbi     (unit_pad_wbi),
+      .o_padw_valid   (o_padw_valid),
+      .i_padw_ready   (i_padw_ready),
+      .o_padw_wbi     (o_padw_wbi)
   );
 
-  assign padw_open = !padw_valid_r || i_padw_ready;
-  assign pick_flush_pad = flush_pad_any && (!unit_pad_valid || pad_turn_flush_r);
-  assign flush_pad_load = padw_open && pick_flush_pad;
-  assign unit_pad_ready = padw_open && !pick_flush_pad;
-  assign padw_valid_nxt = padw_open ? (flush_pad_any || unit_pad_valid) : padw_valid_r;
-
-  always_comb begin
-    pad_turn_flush_nxt = pad_turn_flush_r;
-    if (flush_pad_load) begin
-      pad_turn_flush_nxt = 1'b0;
-    end else if (unit_pad_valid && unit_pad_ready) begin
-      pad_turn_flush_nxt = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      padw_valid_r <= 1'b0;
-      pad_turn_flush_r <= 1'b0;
-    end else begin
-      padw_valid_r <= padw_valid_nxt;
-      pad_turn_flush_r <= pad_turn_flush_nxt;
-    end
-  end
-
-  // Select the granted flush by its one-hot grant
-  always_comb begin
-    flush_pad_wbi = '0;
-    for (int tag = 0; tag < TAGS; tag++) begin
-      flush_pad_wbi = flush_pad_wbi | (flush_newest_r[tag] & {WBI_W{flush_pad_grant[tag]}});
-    end
-  end
-
-  // Pad the die group of the newest entry before the flush
-  always_ff @(posedge i_clk) begin
-    if (flush_pad_load) begin
-      padw_wbi_r <= flush_pad_wbi;
-    end else if (padw_open) begin
-      padw_wbi_r <= unit_pad_wbi;
-    end
-  end
-
-  assign o_padw_valid = padw_valid_r;
-  assign o_padw_wbi   = padw_wbi_r;
-
 `ifndef SYNTHESIS
-  property p_rsp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
-        o_rsp
-    );
-  endproperty
-  a_rsp_stable :
-  assert property (p_rsp_stable);
-
-  property p_padw_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_padw_valid && !i_padw_ready |=> o_padw_valid && $stable(
-        o_padw_wbi
-    );
-  endproperty
-  a_padw_stable :
-  assert property (p_padw_stable);
-
   property p_rsp_busy_tag;
     @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> tag_state_r[o_rsp.tag] == TAG_SENT;
   endproperty
@@ -675,16 +524,10 @@ module cfl_cmd
   assert property (p_done_expected);
 
   property p_unit_tag_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) unit_valid_r |-> tag_state_r[unit_tag_r] == TAG_UNITS;
+    @(posedge i_clk) disable iff (!i_rst_n) unit_valid |-> tag_state_r[unit_tag] == TAG_UNITS;
   endproperty
   a_unit_tag_busy :
   assert property (p_unit_tag_busy);
-
-  property p_split_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) act_units |-> !split_full;
-  endproperty
-  a_split_no_overflow :
-  assert property (p_split_no_overflow);
 
   logic [TAGS-1:0] flush_waiting;
 

@@ -76,39 +76,6 @@ module cfl_cmd_cam
 
   localparam int ENTRIES = CAM_ENTRIES;
 
-  localparam int UNIT_STATES = 18;
-  localparam int UNIT_STATE_W = $clog2(UNIT_STATES);
-  localparam int UNIT_RESULTS = 4;
-  localparam int UNIT_RESULT_W = $clog2(UNIT_RESULTS);
-
-  typedef enum logic [UNIT_STATE_W-1:0] {
-    UNIT_FREE,
-    UNIT_WAIT,
-    UNIT_ALLOC,
-    UNIT_ALLOC_ISSUE,
-    UNIT_REQUEST,
-    UNIT_REQUEST_ISSUE,
-    UNIT_MAPPING,
-    UNIT_PARKED,
-    UNIT_READ,
-    UNIT_READ_ISSUE,
-    UNIT_READING,
-    UNIT_DONE,
-    UNIT_RETIRE,
-    UNIT_VERIFY,
-    UNIT_VERIFY_ISSUE,
-    UNIT_VERIFYING,
-    UNIT_FALLBACK,
-    UNIT_LEAVE
-  } unit_state_e;
-
-  typedef enum logic [UNIT_RESULT_W-1:0] {
-    RESULT_OK,
-    RESULT_LOST,
-    RESULT_READ_FAIL,
-    RESULT_INTEGRITY
-  } unit_result_e;
-
   typedef struct packed {
     logic [UID_W-1:0]   uid;
     logic [LBA_W-1:0]   lba;
@@ -116,115 +83,79 @@ module cfl_cmd_cam
   } wba_t;
 
   // Unit table
-  unit_state_e                           state_r             [ENTRIES];
-  unit_state_e                           state_nxt           [ENTRIES];
-  logic         [ENTRIES-1:0]            pad_r;
-  logic         [ENTRIES-1:0]            pad_nxt;
-  hop_e                                  op_r                [ENTRIES];
-  logic         [  TAG_W-1:0]            tag_r               [ENTRIES];
-  logic         [ENTRIES-1:0][LBA_W-1:0] lba_r;
-  logic         [HSLOT_W-1:0]            slot_r              [ENTRIES];
-  logic         [  WBI_W-1:0]            wbi_r               [ENTRIES];
-  ppa_t                                  ppa_r               [ENTRIES];
-  logic         [ENTRIES-1:0]            zero_r;
-  logic         [ENTRIES-1:0]            joined_r;
-  logic         [ENTRIES-1:0]            epoch_r;
-  logic         [ENTRIES-1:0]            host_mapped_r;
-  unit_result_e                          result_r            [ENTRIES];
+  logic  [ENTRIES-1:0]            pad_request;
+  hop_e                           op                  [ENTRIES];
+  logic  [  TAG_W-1:0]            tag                 [ENTRIES];
+  logic  [ENTRIES-1:0][LBA_W-1:0] lba;
+  logic  [HSLOT_W-1:0]            slot                [ENTRIES];
+  logic  [  WBI_W-1:0]            wbi                 [ENTRIES];
+  ppa_t                           ppa                 [ENTRIES];
+  logic  [ENTRIES-1:0]            zero;
+  logic  [ENTRIES-1:0]            joined;
+  logic  [ENTRIES-1:0]            epoch;
+  logic  [ENTRIES-1:0]            host_mapped;
+  logic  [ENTRIES-1:0]            leave;
+  logic  [ENTRIES-1:0]            lost;
+  logic  [ENTRIES-1:0]            read_fail;
+  logic  [ENTRIES-1:0]            integrity;
 
   // State decode
-  logic         [ENTRIES-1:0]            free;
-  logic         [ENTRIES-1:0]            active;
-  logic         [ENTRIES-1:0]            writer;
-  logic         [ENTRIES-1:0]            waiting;
-  logic         [ENTRIES-1:0]            ordered;
-  logic         [ENTRIES-1:0]            parked;
-  logic         [ENTRIES-1:0]            exiting;
-  logic         [ENTRIES-1:0]            completed;
-  logic         [ENTRIES-1:0]            alloc_request;
-  logic         [ENTRIES-1:0]            ureq_request;
-  logic         [ENTRIES-1:0]            read_request;
-  logic         [ENTRIES-1:0]            verify_request;
-  logic         [ENTRIES-1:0]            exit_request;
+  logic  [ENTRIES-1:0]            free;
+  logic  [ENTRIES-1:0]            active;
+  logic  [ENTRIES-1:0]            writer;
+  logic  [ENTRIES-1:0]            waiting;
+  logic  [ENTRIES-1:0]            ordered;
+  logic  [ENTRIES-1:0]            parked;
+  logic  [ENTRIES-1:0]            completed;
+  logic  [ENTRIES-1:0]            alloc_request;
+  logic  [ENTRIES-1:0]            ureq_request;
+  logic  [ENTRIES-1:0]            read_request;
+  logic  [ENTRIES-1:0]            verify_request;
+  logic  [ENTRIES-1:0]            exit_request;
 
   // Insert
-  logic                                  insert;
-  logic                                  insert_writer;
-  logic                                  free_any;
-  logic         [ENTRIES-1:0]            free_grant;
-  logic         [ENTRIES-1:0]            insert_grant;
-
-  // Registered map and flash inputs
-  logic                                  ursp_valid_r;
-  mrsp_t                                 ursp_r;
-  logic                                  wake_valid_r;
-  logic         [  WBI_W-1:0]            wake_wbi_r;
-  logic         [ENTRIES-1:0]            ursp_hit;
-  logic         [ENTRIES-1:0]            wake_hit;
-  logic         [ENTRIES-1:0]            hrd_done_hit;
-  logic                                  ursp_wakes_itself;
+  logic                           insert;
+  logic                           insert_writer;
+  logic                           free_any;
+  logic  [ENTRIES-1:0]            free_grant;
+  logic  [ENTRIES-1:0]            insert_grant;
 
   // Write-buffer allocation path
-  wba_t                                  wba_payload;
-  wba_t                                  wba;
-  logic         [ENTRIES-1:0]            alloc_picked;
-  logic         [  UID_W-1:0]            alloc_pick_index;
-  logic                                  wba_fire;
+  wba_t                           wba_payload;
+  wba_t                           wba;
+  logic  [ENTRIES-1:0]            alloc_picked;
+  logic  [  UID_W-1:0]            alloc_pick_index;
 
   // Unit request path
-  logic         [ENTRIES-1:0]            ureq_picked;
-  logic         [  UID_W-1:0]            ureq_pick_index;
-  mreq_t                                 ureq_payload;
-  logic                                  ureq_fire;
+  logic  [ENTRIES-1:0]            ureq_picked;
+  logic  [  UID_W-1:0]            ureq_pick_index;
+  mreq_t                          ureq_payload;
 
   // Host read path
-  logic         [ENTRIES-1:0]            read_picked;
-  logic         [  UID_W-1:0]            read_pick_index;
-  logic                                  hrd_fire;
-  logic                                  read_done_valid;
-  logic         [  UID_W-1:0]            read_done_uid;
-  logic                                  read_done_fail;
-  logic                                  read_done_integrity;
-  logic                                  read_done_fallback;
-  unit_result_e                          read_result;
+  logic  [ENTRIES-1:0]            read_picked;
+  logic  [  UID_W-1:0]            read_pick_index;
+  logic                           read_done_valid;
+  logic  [  UID_W-1:0]            read_done_uid;
+  logic                           read_done_fail;
+  logic                           read_done_integrity;
+  logic                           read_done_fallback;
 
   // Pad path
-  logic         [ENTRIES-1:0]            pad_picked;
-  logic         [  UID_W-1:0]            pad_pick_index;
+  logic  [ENTRIES-1:0]            pad_picked;
+  logic  [  UID_W-1:0]            pad_pick_index;
 
   // Verify path
-  logic         [ENTRIES-1:0]            verify_picked;
-  logic         [  UID_W-1:0]            verify_pick_index;
-  logic                                  verify_fire;
-  logic                                  answer_valid;
-  logic         [  UID_W-1:0]            answer_uid;
-  logic                                  answer_pass;
-  logic                                  answer_epoch;
-  logic         [ENTRIES-1:0]            answer_hit;
+  logic  [ENTRIES-1:0]            verify_picked;
+  logic  [  UID_W-1:0]            verify_pick_index;
+  logic                           answer_valid;
+  logic  [  UID_W-1:0]            answer_uid;
+  logic                           answer_pass;
+  logic                           answer_epoch;
 
   // Exit path
-  logic         [ENTRIES-1:0]            exit_grant;
-  logic                                  exit_valid;
-  logic         [  UID_W-1:0]            exit_index;
-  unit_result_e                          exit_result;
-
-  // Decode entry states
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      free[entry] = state_r[entry] == UNIT_FREE;
-      active[entry] = !(state_r[entry] inside {UNIT_FREE, UNIT_DONE, UNIT_RETIRE});
-      writer[entry] = op_r[entry] inside {HOP_WRITE, HOP_UNMAP};
-      waiting[entry] = state_r[entry] == UNIT_WAIT;
-      parked[entry] = state_r[entry] == UNIT_PARKED;
-      exiting[entry] = state_r[entry] inside {UNIT_RETIRE, UNIT_LEAVE};
-      completed[entry] = state_r[entry] inside {UNIT_DONE, UNIT_RETIRE};
-      alloc_request[entry] = state_r[entry] == UNIT_ALLOC;
-      ureq_request[entry] = state_r[entry] == UNIT_REQUEST;
-      read_request[entry] = state_r[entry] == UNIT_READ;
-      verify_request[entry] = state_r[entry] == UNIT_VERIFY;
-      exit_request[entry] = state_r[entry] inside {UNIT_DONE, UNIT_FALLBACK};
-    end
-  end
+  logic  [ENTRIES-1:0]            exit_grant;
+  logic                           exit_valid;
+  logic  [  UID_W-1:0]            exit_index;
 
   // Pick a free entry
   cfl_cmd_arb #(
@@ -252,7 +183,7 @@ module cfl_cmd_cam
       .i_insert_grant(insert_grant),
       .i_ins_lba     (i_ins_lba),
       .i_ins_writer  (insert_writer),
-      .i_lba         (lba_r),
+      .i_lba         (lba),
       .i_writer      (writer),
       .i_free        (free),
       .i_waiting     (waiting),
@@ -261,39 +192,86 @@ module cfl_cmd_cam
       .o_ordered     (ordered)
   );
 
-  // Register map and flash inputs
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ursp_valid_r <= 1'b0;
-      wake_valid_r <= 1'b0;
-    end else begin
-      ursp_valid_r <= i_ursp_valid;
-      wake_valid_r <= i_wake_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ursp_r <= i_ursp;
-    wake_wbi_r <= i_wake_wbi;
-  end
-
-  // Match responses, wakes and read completions
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      ursp_hit[entry] = ursp_valid_r && (ursp_r.uid == UID_W'(entry));
-      wake_hit[entry] = wake_valid_r && parked[entry] && (wbi_r[entry] == wake_wbi_r);
-      hrd_done_hit[entry] = read_done_valid && (read_done_uid == UID_W'(entry));
-      answer_hit[entry] = answer_valid && (answer_uid == UID_W'(entry));
-    end
-  end
-
-  // A wake in the same cycle as the park goes straight back to the map
-  assign ursp_wakes_itself = wake_valid_r && (wake_wbi_r == ursp_r.entry.value[WBI_W-1:0]);
+  // Unit states and fields
+  cfl_cmd_units #(
+      .ENTRIES    (ENTRIES),
+      .HOST_MAP_EN(HOST_MAP_EN)
+  ) u_units (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_insert_grant       (insert_grant),
+      .i_ins_op             (i_ins_op),
+      .i_ins_tag            (i_ins_tag),
+      .i_ins_lba            (i_ins_lba),
+      .i_ins_slot           (i_ins_slot),
+      .i_ordered            (ordered),
+      .i_ursp_valid         (i_ursp_valid),
+      .i_ursp               (i_ursp),
+      .i_wake_valid         (i_wake_valid),
+      .i_wake_wbi           (i_wake_wbi),
+      .i_alloc_picked       (alloc_picked),
+      .i_wba_valid          (o_wba_valid),
+      .i_wba_ready          (i_wba_ready),
+      .i_wba_uid            (wba.uid),
+      .i_wb_index           (i_wb_index),
+      .i_ureq_picked        (ureq_picked),
+      .i_ureq_valid         (o_ureq_valid),
+      .i_ureq_ready         (i_ureq_ready),
+      .i_ureq_uid           (o_ureq.uid),
+      .i_read_picked        (read_picked),
+      .i_hrd_valid          (o_hrd_valid),
+      .i_hrd_ready          (i_hrd_ready),
+      .i_hrd_uid            (o_hrd.uid),
+      .i_read_done_valid    (read_done_valid),
+      .i_read_done_uid      (read_done_uid),
+      .i_read_done_fail     (read_done_fail),
+      .i_read_done_integrity(read_done_integrity),
+      .i_read_done_fallback (read_done_fallback),
+      .i_pad_picked         (pad_picked),
+      .i_verify_picked      (verify_picked),
+      .i_hvr_valid          (o_hvr_valid),
+      .i_hvr_ready          (i_hvr_ready),
+      .i_hvr_uid            (o_hvr.uid),
+      .i_hvr_lba            (o_hvr.lba),
+      .i_hvr_ppa            (o_hvr.entry.l2p.value),
+      .i_answer_valid       (answer_valid),
+      .i_answer_uid         (answer_uid),
+      .i_answer_pass        (answer_pass),
+      .i_answer_epoch       (answer_epoch),
+      .i_exit_grant         (exit_grant),
+      .i_exit_valid         (exit_valid),
+      .o_free               (free),
+      .o_active             (active),
+      .o_writer             (writer),
+      .o_waiting            (waiting),
+      .o_parked             (parked),
+      .o_completed          (completed),
+      .o_alloc_request      (alloc_request),
+      .o_ureq_request       (ureq_request),
+      .o_read_request       (read_request),
+      .o_verify_request     (verify_request),
+      .o_exit_request       (exit_request),
+      .o_pad_request        (pad_request),
+      .o_leave              (leave),
+      .o_lost               (lost),
+      .o_read_fail          (read_fail),
+      .o_integrity          (integrity),
+      .o_op                 (op),
+      .o_tag                (tag),
+      .o_lba                (lba),
+      .o_slot               (slot),
+      .o_wbi                (wbi),
+      .o_ppa                (ppa),
+      .o_zero               (zero),
+      .o_joined             (joined),
+      .o_epoch              (epoch),
+      .o_host_mapped        (host_mapped)
+  );
 
   // Write-buffer allocation path
-  assign wba_payload.uid   = alloc_pick_index;
-  assign wba_payload.lba   = lba_r[alloc_pick_index];
-  assign wba_payload.slot  = slot_r[alloc_pick_index];
+  assign wba_payload.uid  = alloc_pick_index;
+  assign wba_payload.lba  = lba[alloc_pick_index];
+  assign wba_payload.slot = slot[alloc_pick_index];
 
   cfl_cmd_issue #(
       .REQUESTERS(ENTRIES),
@@ -311,19 +289,18 @@ module cfl_cmd_cam
       .o_payload     (wba)
   );
 
-  assign wba_fire   = o_wba_valid && i_wba_ready;
   assign o_wba_lba  = wba.lba;
   assign o_wba_slot = wba.slot;
 
   // Unit request path
   always_comb begin
     ureq_payload.uid = ureq_pick_index;
-    ureq_payload.lba = lba_r[ureq_pick_index];
+    ureq_payload.lba = lba[ureq_pick_index];
     ureq_payload.wbi = '0;
-    case (op_r[ureq_pick_index])
+    case (op[ureq_pick_index])
       HOP_WRITE: begin
         ureq_payload.op  = MREQ_WRITE;
-        ureq_payload.wbi = wbi_r[ureq_pick_index];
+        ureq_payload.wbi = wbi[ureq_pick_index];
       end
       HOP_UNMAP: ureq_payload.op = MREQ_UNMAP;
       default:   ureq_payload.op = MREQ_LOOKUP;
@@ -346,7 +323,6 @@ module cfl_cmd_cam
       .o_payload     (o_ureq)
   );
 
-  assign ureq_fire = o_ureq_valid && i_ureq_ready;
 
   // Host read path
   cfl_cmd_read #(
@@ -357,9 +333,9 @@ module cfl_cmd_cam
       .i_request         (read_request),
       .o_picked          (read_picked),
       .o_pick_index      (read_pick_index),
-      .i_pick_ppa        (ppa_r[read_pick_index]),
-      .i_pick_slot       (slot_r[read_pick_index]),
-      .i_pick_zero       (zero_r[read_pick_index]),
+      .i_pick_ppa        (ppa[read_pick_index]),
+      .i_pick_slot       (slot[read_pick_index]),
+      .i_pick_zero       (zero[read_pick_index]),
       .o_hrd_valid       (o_hrd_valid),
       .i_hrd_ready       (i_hrd_ready),
       .o_hrd             (o_hrd),
@@ -367,24 +343,13 @@ module cfl_cmd_cam
       .i_hrd_done        (i_hrd_done),
       .o_done_valid      (read_done_valid),
       .o_done_uid        (read_done_uid),
-      .i_done_lba        (lba_r[read_done_uid]),
-      .i_done_zero       (zero_r[read_done_uid]),
-      .i_done_host_mapped(host_mapped_r[read_done_uid]),
+      .i_done_lba        (lba[read_done_uid]),
+      .i_done_zero       (zero[read_done_uid]),
+      .i_done_host_mapped(host_mapped[read_done_uid]),
       .o_done_fail       (read_done_fail),
       .o_done_integrity  (read_done_integrity),
       .o_done_fallback   (read_done_fallback)
   );
-
-  assign hrd_fire = o_hrd_valid && i_hrd_ready;
-
-  always_comb begin
-    read_result = RESULT_OK;
-    if (read_done_fail) begin
-      read_result = RESULT_READ_FAIL;
-    end else if (read_done_integrity) begin
-      read_result = RESULT_INTEGRITY;
-    end
-  end
 
   // Pad path
   // A pick whose unit has woken in the meantime is dropped, because its entry is programmed.
@@ -394,11 +359,11 @@ module cfl_cmd_cam
   ) u_pad_issue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_request     (pad_r),
+      .i_request     (pad_request),
       .o_picked      (pad_picked),
       .o_pick_index  (pad_pick_index),
       .i_pick_keep   (parked[pad_pick_index]),
-      .i_pick_payload(wbi_r[pad_pick_index]),
+      .i_pick_payload(wbi[pad_pick_index]),
       .o_valid       (o_pad_valid),
       .i_ready       (i_pad_ready),
       .o_payload     (o_pad_wbi)
@@ -417,8 +382,8 @@ module cfl_cmd_cam
       .i_request               (verify_request),
       .o_picked                (verify_picked),
       .o_pick_index            (verify_pick_index),
-      .i_pick_lba              (lba_r[verify_pick_index]),
-      .i_pick_tag              (tag_r[verify_pick_index]),
+      .i_pick_lba              (lba[verify_pick_index]),
+      .i_pick_tag              (tag[verify_pick_index]),
       .o_hvr_valid             (o_hvr_valid),
       .i_hvr_ready             (i_hvr_ready),
       .o_hvr                   (o_hvr),
@@ -434,11 +399,7 @@ module cfl_cmd_cam
       .o_evt_fallback_dirty    (o_evt_fallback_dirty)
   );
 
-  assign verify_fire = o_hvr_valid && i_hvr_ready;
-
   // Exit path
-  assign exit_result = result_r[exit_index];
-
   cfl_cmd_retire #(
       .ENTRIES    (ENTRIES),
       .HOST_MAP_EN(HOST_MAP_EN)
@@ -449,14 +410,14 @@ module cfl_cmd_cam
       .o_grant                (exit_grant),
       .o_exit_valid           (exit_valid),
       .o_exit_index           (exit_index),
-      .i_exit_fallback        (state_r[exit_index] == UNIT_LEAVE),
-      .i_exit_op              (op_r[exit_index]),
-      .i_exit_tag             (tag_r[exit_index]),
-      .i_exit_lost            (exit_result == RESULT_LOST),
-      .i_exit_read_fail       (exit_result == RESULT_READ_FAIL),
-      .i_exit_integrity       (exit_result == RESULT_INTEGRITY),
-      .i_exit_joined          (joined_r[exit_index]),
-      .i_exit_epoch           (epoch_r[exit_index]),
+      .i_exit_fallback        (leave[exit_index]),
+      .i_exit_op              (op[exit_index]),
+      .i_exit_tag             (tag[exit_index]),
+      .i_exit_lost            (lost[exit_index]),
+      .i_exit_read_fail       (read_fail[exit_index]),
+      .i_exit_integrity       (integrity[exit_index]),
+      .i_exit_joined          (joined[exit_index]),
+      .i_exit_epoch           (epoch[exit_index]),
       .o_done_valid           (o_done_valid),
       .o_done_tag             (o_done_tag),
       .o_done_integrity       (o_done_integrity),
@@ -471,176 +432,6 @@ module cfl_cmd_cam
       .o_evt_fallback_disabled(o_evt_fallback_disabled)
   );
 
-  // Step every unit
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      state_nxt[entry] = state_r[entry];
-      pad_nxt[entry]   = pad_r[entry] && !pad_picked[entry];
-      case (state_r[entry])
-        UNIT_FREE: begin
-          if (insert_grant[entry]) begin
-            state_nxt[entry] = UNIT_WAIT;
-          end
-        end
-        UNIT_WAIT: begin
-          if (ordered[entry]) begin
-            if (op_r[entry] == HOP_WRITE) begin
-              state_nxt[entry] = UNIT_ALLOC;
-            end else if (HOST_MAP_EN && (op_r[entry] == HOP_HMREAD)) begin
-              state_nxt[entry] = UNIT_VERIFY;
-            end else begin
-              state_nxt[entry] = UNIT_REQUEST;
-            end
-          end
-        end
-        UNIT_VERIFY: begin
-          if (verify_picked[entry]) begin
-            state_nxt[entry] = UNIT_VERIFY_ISSUE;
-          end
-        end
-        UNIT_VERIFY_ISSUE: begin
-          if (verify_fire && (o_hvr.uid == UID_W'(entry))) begin
-            state_nxt[entry] = UNIT_VERIFYING;
-          end
-        end
-        UNIT_VERIFYING: begin
-          if (answer_hit[entry]) begin
-            state_nxt[entry] = answer_pass ? UNIT_READ : UNIT_REQUEST;
-          end
-        end
-        UNIT_ALLOC: begin
-          if (alloc_picked[entry]) begin
-            state_nxt[entry] = UNIT_ALLOC_ISSUE;
-          end
-        end
-        UNIT_ALLOC_ISSUE: begin
-          if (wba_fire && (wba.uid == UID_W'(entry))) begin
-            state_nxt[entry] = UNIT_REQUEST;
-          end
-        end
-        UNIT_REQUEST: begin
-          if (ureq_picked[entry]) begin
-            state_nxt[entry] = UNIT_REQUEST_ISSUE;
-          end
-        end
-        UNIT_REQUEST_ISSUE: begin
-          if (ureq_fire && (o_ureq.uid == UID_W'(entry))) begin
-            state_nxt[entry] = UNIT_MAPPING;
-          end
-        end
-        UNIT_MAPPING: begin
-          if (ursp_hit[entry]) begin
-            if (writer[entry]) begin
-              state_nxt[entry] = UNIT_DONE;
-            end else begin
-              case (ursp_r.entry.kind)
-                L2P_MAPPED, L2P_UNMAPPED: state_nxt[entry] = UNIT_READ;
-                L2P_BUFFERED: begin
-                  if (ursp_wakes_itself) begin
-                    state_nxt[entry] = UNIT_REQUEST;
-                  end else begin
-                    state_nxt[entry] = UNIT_PARKED;
-                    pad_nxt[entry]   = 1'b1;
-                  end
-                end
-                default: state_nxt[entry] = UNIT_DONE;
-              endcase
-            end
-          end
-        end
-        UNIT_PARKED: begin
-          if (wake_hit[entry]) begin
-            state_nxt[entry] = UNIT_REQUEST;
-            pad_nxt[entry]   = 1'b0;
-          end
-        end
-        UNIT_READ: begin
-          if (read_picked[entry]) begin
-            state_nxt[entry] = UNIT_READ_ISSUE;
-          end
-        end
-        UNIT_READ_ISSUE: begin
-          if (hrd_fire && (o_hrd.uid == UID_W'(entry))) begin
-            state_nxt[entry] = UNIT_READING;
-          end
-        end
-        UNIT_READING: begin
-          if (hrd_done_hit[entry]) begin
-            state_nxt[entry] = read_done_fallback ? UNIT_FALLBACK : UNIT_DONE;
-          end
-        end
-        UNIT_FALLBACK: begin
-          if (exit_grant[entry]) begin
-            state_nxt[entry] = UNIT_LEAVE;
-          end
-        end
-        UNIT_LEAVE: state_nxt[entry] = UNIT_REQUEST;
-        UNIT_DONE: begin
-          if (exit_grant[entry]) begin
-            state_nxt[entry] = UNIT_RETIRE;
-          end
-        end
-        UNIT_RETIRE: state_nxt[entry] = UNIT_FREE;
-        default: state_nxt[entry] = UNIT_FREE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        state_r[entry] <= UNIT_FREE;
-      end
-      pad_r <= '0;
-    end else begin
-      state_r <= state_nxt;
-      pad_r   <= pad_nxt;
-    end
-  end
-
-  // Write unit fields
-  always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (insert_grant[entry]) begin
-        op_r[entry] <= i_ins_op;
-        tag_r[entry] <= i_ins_tag;
-        lba_r[entry] <= i_ins_lba;
-        slot_r[entry] <= i_ins_slot;
-        joined_r[entry] <= 1'b0;
-        host_mapped_r[entry] <= 1'b0;
-        result_r[entry] <= RESULT_OK;
-      end
-      if (verify_fire && (o_hvr.uid == UID_W'(entry))) begin
-        ppa_r[entry]  <= o_hvr.entry.l2p.value;
-        zero_r[entry] <= 1'b0;
-      end
-      if (answer_hit[entry] && answer_pass) begin
-        joined_r[entry] <= 1'b1;
-        epoch_r[entry] <= answer_epoch;
-        host_mapped_r[entry] <= 1'b1;
-      end
-      if (wba_fire && (wba.uid == UID_W'(entry))) begin
-        wbi_r[entry] <= i_wb_index;
-      end
-      if (ursp_hit[entry] && !writer[entry]) begin
-        ppa_r[entry] <= ursp_r.entry.value;
-        zero_r[entry] <= ursp_r.entry.kind != L2P_MAPPED;
-        joined_r[entry] <= ursp_r.joined;
-        epoch_r[entry] <= ursp_r.epoch;
-        if (ursp_r.entry.kind == L2P_BUFFERED) begin
-          wbi_r[entry] <= ursp_r.entry.value[WBI_W-1:0];
-        end
-        if (ursp_r.entry.kind == L2P_LOST) begin
-          result_r[entry] <= RESULT_LOST;
-        end
-      end
-      if (hrd_done_hit[entry]) begin
-        result_r[entry] <= read_result;
-        host_mapped_r[entry] <= 1'b0;
-      end
-    end
-  end
-
 `ifndef SYNTHESIS
   property p_insert_into_free;
     @(posedge i_clk) disable iff (!i_rst_n) insert |-> $onehot(
@@ -649,62 +440,6 @@ module cfl_cmd_cam
   endproperty
   a_insert_into_free :
   assert property (p_insert_into_free);
-
-  property p_ursp_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) ursp_valid_r |-> state_r[ursp_r.uid] == UNIT_MAPPING;
-  endproperty
-  a_ursp_expected :
-  assert property (p_ursp_expected);
-
-  property p_joined_mapped;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        ursp_valid_r && ursp_r.joined |-> ursp_r.entry.kind == L2P_MAPPED
-        && !writer[ursp_r.uid];
-  endproperty
-  a_joined_mapped :
-  assert property (p_joined_mapped);
-
-  property p_hrd_done_expected;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        read_done_valid |-> state_r[read_done_uid] == UNIT_READING;
-  endproperty
-  a_hrd_done_expected :
-  assert property (p_hrd_done_expected);
-
-  property p_pad_parked;
-    @(posedge i_clk) disable iff (!i_rst_n) (pad_r & ~parked) == '0;
-  endproperty
-  a_pad_parked :
-  assert property (p_pad_parked);
-
-  property p_one_exit;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        exiting
-    ) && (exit_valid == |exiting);
-  endproperty
-  a_one_exit :
-  assert property (p_one_exit);
-
-  property p_answer_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) answer_valid |-> state_r[answer_uid] == UNIT_VERIFYING;
-  endproperty
-  a_answer_expected :
-  assert property (p_answer_expected);
-
-  property p_verify_host_map;
-    @(posedge i_clk) disable iff (!i_rst_n) o_hvr_valid |-> (op_r[o_hvr.uid] == HOP_HMREAD)
-        && (state_r[o_hvr.uid] == UNIT_VERIFY_ISSUE) && (o_hvr.lba == lba_r[o_hvr.uid]);
-  endproperty
-  a_verify_host_map :
-  assert property (p_verify_host_map);
-
-  property p_host_mapped_read;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        read_done_valid && host_mapped_r[read_done_uid] |-> joined_r[read_done_uid]
-        && !zero_r[read_done_uid];
-  endproperty
-  a_host_mapped_read :
-  assert property (p_host_mapped_read);
 `endif
 
 endmodule
