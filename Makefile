@@ -23,7 +23,7 @@ include tools/tools.mk
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap
 
-ci: lint test elab $(if $(strip $(MUTANT_UNITS)),mutants-ci)
+ci: lint test elab coverage $(if $(strip $(MUTANT_UNITS)),mutants-ci)
 
 clean:
 	rm -rf $(BUILD)
@@ -112,14 +112,18 @@ nohm_PARAMS ?= $(PARAMS_no_host_map)
 
 SIMS ?= $(SIM) verilator
 
-# The long garbage-collection tests run on the first simulator only, because
+# The long garbage-collection tests run on one simulator only, because
 # Verilator runs them several times slower. So do the long host-held map tests,
 # to keep CI near half an hour, while test_hmap_basic and test_hmap_fallback run
-# on both.
+# on both. They run on the first simulator, except those of LAST_SIM_ONLY, which
+# run on the last one (Verilator) whenever SIMS names it, because only Verilator
+# measures coverage.
 FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target test_hmap_gc test_hmap_race \
   test_hmap_random test_hmap_reset test_hmap_rotate test_hmap_slots test_hmap_targets \
   test_hmap_unmap test_hmap_unit
-sims_of = $(if $(filter $(FIRST_SIM_ONLY),$(1)),$(firstword $(SIMS)),$(SIMS))
+LAST_SIM_ONLY ?=
+one_sim_of = $(or $(if $(filter $(LAST_SIM_ONLY),$(1)),$(filter verilator,$(lastword $(SIMS)))),$(firstword $(SIMS)))
+sims_of = $(if $(filter $(FIRST_SIM_ONLY) $(LAST_SIM_ONLY),$(1)),$(call one_sim_of,$(1)),$(SIMS))
 SEED ?= 1
 TEST_TIMEOUT ?= 3600
 
@@ -174,7 +178,7 @@ run-$(SIM)-$(2):
 	$$(call run_cocotb,$(1),$(2),$(SIM),$$(call sim_command,$$($(1)_SOURCES) $$(addprefix -G,$$($(1)_PARAMS)),$$($(1)_TOPLEVEL),$$(call seed_of,$(2)),$$($(1)_DUT)))
 
 run-verilator-$(2): verilator-$(1)
-	$$(call run_cocotb,$(1),$(2),verilator,$(BUILD)/verilator/$(1)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$$(call seed_of,$(2)),COCOTB_TRUST_INERTIAL_WRITES=1)
+	$$(call run_cocotb,$(1),$(2),verilator,$(BUILD)/verilator/$(1)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$$(call seed_of,$(2)) +verilator+coverage+file+$(abspath $(BUILD))/verilator/$(1)/$(2)/coverage.dat,COCOTB_TRUST_INERTIAL_WRITES=1)
 endef
 bench_runs = $($(1)_MODULES) $(filter $(addsuffix -seed%,$($(1)_MODULES)),$(SEED_RUNS))
 $(foreach bench,$(BENCHES),$(foreach run,$(call bench_runs,$(bench)),$(eval $(call module_rules,$(bench),$(run)))))
@@ -209,8 +213,14 @@ summary:
 run-dirs:
 	@echo $(call run_dirs,$(TESTS))
 
-# Build one Verilator model a bench, with assertions on and unknown bits drawn at start
-VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal --timescale 1ns/1ps
+# Build one Verilator model a bench, with assertions on and unknown bits drawn at start.
+# Block and branch points come from --coverage-line and the cover points of the
+# testbench's bind file from --coverage-user. COVERAGE=0 builds without them.
+COVERAGE ?= 1
+COVER_SOURCES := $(wildcard dv/cover/*.sv)
+VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COVER_SOURCES))
+VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal --timescale 1ns/1ps \
+  $(VERILATOR_COVERAGE_FLAGS)
 
 .PHONY: $(BENCHES:%=verilator-%)
 $(BENCHES:%=verilator-%): verilator-%:
@@ -222,6 +232,25 @@ $(BENCHES:%=verilator-%): verilator-%:
 	  rtl/lint.vlt $($*_SOURCES) $(addprefix -G,$($*_PARAMS)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp
 	$(MAKE) -s --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(shell nproc)) \
 	  -C $(BUILD)/verilator/$*/obj -f Vtop.mk > $(BUILD)/verilator/$*/build.log
+
+# Coverage of the Verilator runs of the selected modules
+
+COVERAGE_DIR = $(BUILD)/coverage
+verilator_runs = $(foreach run,$(1),$(if $(filter verilator,$(call sims_of,$(call module_of,$(run)))),$(run)))
+COVERAGE_RUNS = $(call verilator_runs,$(TESTS))
+COVERAGE_DIRS = $(foreach run,$(COVERAGE_RUNS),$(BUILD)/verilator/$(call bench_of,$(run))/$(run))
+
+.PHONY: coverage
+coverage: $(addprefix run-verilator-,$(COVERAGE_RUNS))
+	@echo "== coverage of $(words $(COVERAGE_RUNS)) Verilator runs"
+	@test -n "$(COVERAGE_RUNS)" || { echo "no Verilator run selected"; exit 1; }
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@missing=0; for dir in $(COVERAGE_DIRS); do \
+	  test -s $$dir/coverage.dat || { echo "no coverage data in $$dir"; missing=1; }; \
+	done; exit $$missing
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(addsuffix /coverage.dat,$(COVERAGE_DIRS))
+	$(PYTHON) dv/coverage.py $(COVERAGE_DIR)/merged.dat --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  | tee $(COVERAGE_DIR)/report.txt
 
 # Protocol models, outside CI
 
