@@ -116,12 +116,12 @@ SIMS ?= $(SIM) verilator
 # Verilator runs them several times slower. So do the long host-held map tests,
 # to keep CI near half an hour, while test_hmap_basic and test_hmap_fallback run
 # on both. They run on the first simulator, except those of LAST_SIM_ONLY, which
-# run on the last one (Verilator) whenever SIMS names it, because only Verilator
-# measures coverage.
+# run on Verilator instead whenever it is the last of SIMS, so that coverage
+# reaches the collector and the key rotation.
 FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target test_hmap_gc test_hmap_race \
   test_hmap_random test_hmap_reset test_hmap_rotate test_hmap_slots test_hmap_targets \
   test_hmap_unmap test_hmap_unit
-LAST_SIM_ONLY ?=
+LAST_SIM_ONLY ?= test_gc_steady test_hmap_rotate test_hmap_unit
 one_sim_of = $(or $(if $(filter $(LAST_SIM_ONLY),$(1)),$(filter verilator,$(lastword $(SIMS)))),$(firstword $(SIMS)))
 sims_of = $(if $(filter $(FIRST_SIM_ONLY) $(LAST_SIM_ONLY),$(1)),$(call one_sim_of,$(1)),$(SIMS))
 SEED ?= 1

@@ -76,10 +76,10 @@ Tests outside CI
 Missing features
 ----------------
 
-* Line and branch coverage and formal proofs are not set up. Every unit
-  now runs at the top level, so they join CI in the next landing. The
-  layout flow (``make pnr``), the equivalence check of the netlist and the
-  gate-level test are not set up either.
+* Formal proofs are not set up. Every unit now runs at the top level, so
+  they join CI in the next landing. The layout flow (``make pnr``), the
+  equivalence check of the netlist and the gate-level test are not set up
+  either.
 
 Missed targets and timing
 -------------------------

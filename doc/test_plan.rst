@@ -183,9 +183,12 @@ needs some 15 million cycles (``OUTSIDE_TEST``), so CI does not run them.
 one module. ``TESTCASE`` picks cases within a module. Every module runs on
 both simulators, except ``test_gc_*``, ``test_map4_*``,
 ``test_write_target`` and the host-held map modules other than
-``test_hmap_basic`` and ``test_hmap_fallback``, which run on the first
-simulator only (``FIRST_SIM_ONLY``), because Verilator runs the GC tests
-several times slower and to keep CI near half an hour. The groups bench is
+``test_hmap_basic`` and ``test_hmap_fallback``, which run on one simulator
+only (``FIRST_SIM_ONLY``), because Verilator runs the GC tests several times
+slower and to keep CI near half an hour. That is the first simulator, except
+for ``test_gc_steady``, ``test_hmap_rotate`` and ``test_hmap_unit``
+(``LAST_SIM_ONLY``), which run on Verilator instead, because only Verilator
+measures coverage (see "Coverage" below). The groups bench is
 the test geometry with 128 pages a block and 32 superblocks, so that a
 superblock holds two summary groups. The host-held map's unit bench runs
 with behavioral HMAC pipes of a shorter latency unless ``HMAP_MAC=rtl``
@@ -790,3 +793,89 @@ model`` runs them outside CI, each for at most 300 seconds, and
 ``dv/murphi/README.rst`` describes them. The counterexamples they found are
 cases of ``test_map_murphi``.
 
+
+Coverage
+--------
+
+Line and branch coverage comes from the Verilator runs of the cocotb tests,
+because the first simulator counts neither. Every Verilator bench is built
+with ``--coverage-line``, which places a point on each block and on each arm
+of an ``if``, a ``case`` and a conditional operator, and with
+``--coverage-user``, which counts the cover properties of ``dv/cover``. Each
+Verilator run writes ``coverage.dat`` into its run folder. ``COVERAGE=0``
+builds the benches without coverage.
+
+``make coverage`` runs the Verilator runs of ``make test`` that are not yet
+done, merges their data with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and runs ``dv/coverage.py`` on it. The target
+is part of ``make ci``. It fails when a Verilator run left no data, when line
+or branch coverage is below 90%, or when a cover point of the list below is
+missed or missing from the data. The report (``build/coverage/report.txt``)
+gives lines and branches for each file of ``rtl/cfl.f`` and in total, and
+``build/coverage/uncovered.txt`` lists every line and arm that no run
+reached.
+
+The script merges the points of every bench, configuration and instance by
+their place in the source, so a line is covered when any run reaches it in
+any configuration. A line counts once for every point that stands for it,
+and is covered when one of them was hit. A branch is one arm of an ``if``, a
+``case`` or a conditional operator. The simulation models of the memory
+macros are not counted. Code in a generate branch that no bench elaborates
+gets no point, so it needs no exclusion.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.txt`` holds the exclusions, one a line, each with its
+reason. An exclusion names a file pattern and a regular expression that the
+first source line of a point must match, so that it follows the code when
+lines move. The script reports an exclusion that matches nothing and an
+excluded point that was hit.
+
+========================= ========================================= ==========================================
+File                      Code                                      Reason
+========================= ========================================= ==========================================
+every RTL file            ``property`` declarations                 Verilator gives a named property a block
+                                                                    point, although no logic of it runs. A
+                                                                    failing assertion stops the test anyway
+``cfl_cmd*.sv``           ``default`` arm of the tag state case     The case lists all six states of a reset
+                                                                    register
+``cfl_cmd*.sv``           ``default`` arm of the unit state case of The case lists all 18 states of a reset
+                          the hazard CAM                            register
+========================= ========================================= ==========================================
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/cover``, bound
+into the units by ``dv/cover/cfl_cover_bind.sv``, so the RTL stays as it is.
+Most of them watch unit ports. ``make coverage`` fails when one of them is
+missed by every run.
+
+========================================= ============================================================ ================
+Cover point                               Event                                                        Watched at
+========================================= ============================================================ ================
+``cp_tags_all_busy``                      All 32 tags in flight, followed from the host ports          ``cfl_top``
+``cp_wbt_full``                           The map writeback table has no free entry                    ``cfl_map_wbt``
+``cp_fallback_tag``                       An HMREAD falls back with reason TAG                         ``cfl_csr``
+``cp_fallback_type``                      An HMREAD falls back with reason TYPE                        ``cfl_csr``
+``cp_fallback_subregion``                 An HMREAD falls back with reason SUBREGION                   ``cfl_csr``
+``cp_fallback_dirty``                     An HMREAD falls back with reason DIRTY                       ``cfl_csr``
+``cp_fallback_oob``                       An HMREAD falls back with reason OOB                         ``cfl_csr``
+``cp_fallback_disabled``                  An HMREAD without the host-held map                          ``cfl_csr``
+``cp_gc_cas_fail``                        A relocation's CAS fails, because a host write or unmap won  ``cfl_csr``
+``cp_prog_fail_host``                     A program of a host die group fails                          ``cfl_alloc``
+``cp_prog_fail_gc``                       A program of a GC die group fails                            ``cfl_alloc``
+``cp_prog_fail_cold``                     A program of a cold die group fails                          ``cfl_alloc``
+``cp_prog_fail_map``                      A program of a map die group fails                           ``cfl_alloc``
+``cp_erase_fail``                         An erase fails                                               ``cfl_csr``
+``cp_retired``                            A superblock is retired                                      ``cfl_csr``
+``cp_read_only_entry``                    The block turns read-only                                    ``cfl_csr``
+``cp_map_loss``                           The map loss flag is set                                     ``cfl_csr``
+``cp_wear_move``                          Victim choice offers a wear-leveling victim                  ``cfl_gc_select``
+``cp_credit_holds_host``                  The pacing credit holds the host with the pool above         ``cfl_gc_pace``
+                                          ``GC_LOW``
+``cp_rotate_export_in_flight``            A key rotation is taken between the first and last beat of   ``cfl_hmap``
+                                          an export
+``cp_rotate_verify_in_flight``            A key rotation is taken with verifies in flight              ``cfl_hmap``
+========================================= ============================================================ ================

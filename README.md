@@ -90,8 +90,9 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, elaboration check and the mutants of the units whose tests all pass (58 minutes on eight cores in the last clean run, which was made before a pacing change and a padding change were taken back) |
+| `make ci` | lint, tests, coverage, elaboration check and the mutants of the units whose tests all pass (58 minutes on eight cores in the last clean run, which was made before a pacing change and a padding change were taken back) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
+| `make coverage` | line and branch coverage of the Verilator test runs and the cover points of the test plan, against 90% (part of `make ci`, see the test plan's section "Coverage") |
 | `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
 | `make test_write_target` | the write target of the requirements (some 15 million cycles, hours, outside CI) |
