@@ -164,6 +164,13 @@ def main():
         for line, kind, count in sorted(arms):
             if not count:
                 missed.append(f"{name}:{line}: {kind}: {sources[name][line - 1].strip()}")
+    # Fail on a file with processes but no points, because no run elaborated
+    # it and its size is unknown. Files of wiring alone have no points.
+    for name in rtl_files:
+        if name not in line_hits and name not in branches and any(
+                re.match(r"\s*always", text) for text in sources[name]):
+            print(f"{Path(name).name:32} no points in the data")
+            failures.append(f"{name} has no coverage points, no run elaborated it")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"{'total':32} {total[0]:5}/{total[1]:5} {line_percent:4.1f}%"
