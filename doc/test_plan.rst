@@ -829,12 +829,15 @@ Exclusions
 ``dv/cover/exclusions.txt`` holds the exclusions, one a line, each with its
 reason. An exclusion names a file pattern and a regular expression that the
 first source line of a point must match, so that it follows the code when
-lines move. The script reports an exclusion that matches nothing and an
-excluded point that was hit.
+lines move, or a region from such a line to the ```endif`` that closes it.
+The script reports an exclusion that matches nothing and a point excluded
+as unreachable that was hit.
 
 ========================= ========================================= ==========================================
 File                      Code                                      Reason
 ========================= ========================================= ==========================================
+every RTL file            Code between ```ifndef SYNTHESIS`` and    Assertions and the logic that feeds only
+                          its ```endif``                            them, which synthesis never sees
 every RTL file            ``property`` declarations                 Verilator gives a named property a block
                                                                     point, although no logic of it runs. A
                                                                     failing assertion stops the test anyway

@@ -16,7 +16,8 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 # Cover points of the test plan carry this prefix
 COVER_PREFIX = "cp_"
 
-EXCLUDE_KINDS = {"line", "branch", "both"}
+# A region exclusion runs from its matching line to the `endif that closes it
+EXCLUDE_KINDS = {"line", "branch", "both", "region"}
 
 
 def read_points(data_file):
@@ -76,6 +77,23 @@ def read_plan_cover_points(plan):
     return sorted(set(re.findall(r"``(" + COVER_PREFIX + r"\w+)``", match.group(1))))
 
 
+def region_lines(lines, pattern):
+    """Return the line numbers from each match of pattern to its closing `endif."""
+    inside = set()
+    depth = 0
+    for number, text in enumerate(lines, 1):
+        if depth:
+            inside.add(number)
+            if re.match(r"\s*`(ifdef|ifndef)\b", text):
+                depth += 1
+            elif re.match(r"\s*`endif\b", text):
+                depth -= 1
+        elif pattern.search(text):
+            inside.add(number)
+            depth = 1
+    return inside
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -120,7 +138,13 @@ def main():
     print(f"{len(points)} points read, {len(merged)} in {len(rtl_files)} RTL files, "
           f"kinds: {', '.join(sorted(kinds))}")
 
-    # Apply the exclusions to the points whose first line matches
+    # Apply the exclusions to the points whose first line matches or lies in
+    # an excluded region
+    regions = {}
+    for name in rtl_files:
+        for glob, pattern, kind, _, number in exclusions:
+            if kind == "region" and fnmatch.fnmatch(Path(name).name, glob):
+                regions[(name, number)] = region_lines(sources[name], pattern)
     used = defaultdict(int)
     excluded_hit = []
     line_hits = defaultdict(lambda: defaultdict(int))
@@ -130,11 +154,15 @@ def main():
         text = sources[name][line - 1] if line <= len(sources[name]) else ""
         skip_line = skip_branch = False
         for glob, pattern, exclude_kind, _, number in exclusions:
-            if fnmatch.fnmatch(Path(name).name, glob) and pattern.search(text):
+            if exclude_kind == "region":
+                matched = line in regions.get((name, number), ())
+            else:
+                matched = fnmatch.fnmatch(Path(name).name, glob) and pattern.search(text)
+            if matched:
                 used[number] += 1
-                skip_line |= exclude_kind in ("line", "both")
-                skip_branch |= exclude_kind in ("branch", "both")
-                if count:
+                skip_line |= exclude_kind in ("line", "both", "region")
+                skip_branch |= exclude_kind in ("branch", "both", "region")
+                if count and exclude_kind != "region":
                     excluded_hit.append(f"{name}:{line} ({kind}) excluded by line {number} "
                                         f"but hit {count} times")
         if not skip_line:
