@@ -847,6 +847,11 @@ every RTL file            ``property`` declarations                 Verilator gi
                           the hazard CAM                            register
 ========================= ========================================= ==========================================
 
+Figures
+~~~~~~~
+
+FIGURES_TEXT
+
 Cover points
 ------------
 
@@ -855,30 +860,43 @@ into the units by ``dv/cover/cfl_cover_bind.sv``, so the RTL stays as it is.
 Most of them watch unit ports. ``make coverage`` fails when one of them is
 missed by every run.
 
-========================================= ============================================================ ================
-Cover point                               Event                                                        Watched at
-========================================= ============================================================ ================
-``cp_tags_all_busy``                      All 32 tags in flight, followed from the host ports          ``cfl_top``
-``cp_wbt_full``                           The map writeback table has no free entry                    ``cfl_map_wbt``
-``cp_fallback_tag``                       An HMREAD falls back with reason TAG                         ``cfl_csr``
-``cp_fallback_type``                      An HMREAD falls back with reason TYPE                        ``cfl_csr``
-``cp_fallback_subregion``                 An HMREAD falls back with reason SUBREGION                   ``cfl_csr``
-``cp_fallback_dirty``                     An HMREAD falls back with reason DIRTY                       ``cfl_csr``
-``cp_fallback_oob``                       An HMREAD falls back with reason OOB                         ``cfl_csr``
-``cp_fallback_disabled``                  An HMREAD without the host-held map                          ``cfl_csr``
-``cp_gc_cas_fail``                        A relocation's CAS fails, because a host write or unmap won  ``cfl_csr``
-``cp_prog_fail_host``                     A program of a host die group fails                          ``cfl_alloc``
-``cp_prog_fail_gc``                       A program of a GC die group fails                            ``cfl_alloc``
-``cp_prog_fail_cold``                     A program of a cold die group fails                          ``cfl_alloc``
-``cp_prog_fail_map``                      A program of a map die group fails                           ``cfl_alloc``
-``cp_erase_fail``                         An erase fails                                               ``cfl_csr``
-``cp_retired``                            A superblock is retired                                      ``cfl_csr``
-``cp_read_only_entry``                    The block turns read-only                                    ``cfl_csr``
-``cp_map_loss``                           The map loss flag is set                                     ``cfl_csr``
-``cp_wear_move``                          Victim choice offers a wear-leveling victim                  ``cfl_gc_select``
-``cp_credit_holds_host``                  The pacing credit holds the host with the pool above         ``cfl_gc_pace``
-                                          ``GC_LOW``
-``cp_rotate_export_in_flight``            A key rotation is taken between the first and last beat of   ``cfl_hmap``
-                                          an export
-``cp_rotate_verify_in_flight``            A key rotation is taken with verifies in flight              ``cfl_hmap``
-========================================= ============================================================ ================
+Four cover points are hit by no run of ``make coverage``, so the target
+fails on them. Only ``test_gc_failures`` fails programs of die groups other
+than host ones (a relocation and the first die group that carries a
+summary), and only ``test_gc_wear`` makes wear-leveling moves. Both run on
+the first simulator only, so these points are not measured, and it is not
+known whether any test fails a program of a cold or a map die group.
+
+============================== ============================================ ================= ==================================
+Cover point                    Event                                        Watched at        Hit in make coverage by
+============================== ============================================ ================= ==================================
+``cp_tags_all_busy``           All 32 tags in flight, followed from the     ``cfl_top``       ``test_regs``, ``test_evict``,
+                               host ports                                                     ``test_nohm_host_map``
+``cp_wbt_full``                The map writeback table has no free entry    ``cfl_map_wbt``   ``test_regs``, ``test_evict``,
+                                                                                              ``test_map_cache``,
+                                                                                              ``test_map_murphi``,
+                                                                                              ``test_map_random``
+``cp_fallback_tag``            An HMREAD falls back with reason TAG         ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_type``           An HMREAD falls back with reason TYPE        ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_subregion``      An HMREAD falls back with reason SUBREGION   ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_dirty``          An HMREAD falls back with reason DIRTY       ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_oob``            An HMREAD falls back with reason OOB         ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_disabled``       An HMREAD without the host-held map          ``cfl_csr``       ``test_nohm_host_map``
+``cp_gc_cas_fail``             A relocation's CAS fails, because a host     ``cfl_csr``       ``test_regs``
+                               write or unmap won
+``cp_prog_fail_host``          A program of a host die group fails          ``cfl_alloc``     ``test_regs``
+``cp_prog_fail_gc``            A program of a GC die group fails            ``cfl_alloc``     none
+``cp_prog_fail_cold``          A program of a cold die group fails          ``cfl_alloc``     none
+``cp_prog_fail_map``           A program of a map die group fails           ``cfl_alloc``     none
+``cp_erase_fail``              An erase fails                               ``cfl_csr``       ``test_regs``
+``cp_retired``                 A superblock is retired                      ``cfl_csr``       ``test_regs``
+``cp_read_only_entry``         The block turns read-only                    ``cfl_csr``       ``test_regs``, ``test_illegal``
+``cp_map_loss``                The map loss flag is set                     ``cfl_csr``       ``test_regs``, ``test_evict``
+``cp_wear_move``               Victim choice offers a wear-leveling victim  ``cfl_gc_select`` none
+``cp_credit_holds_host``       The pacing credit holds the host with the    ``cfl_gc_pace``   ``test_regs``
+                               pool above ``GC_LOW``
+``cp_rotate_export_in_flight`` A key rotation is taken between the first    ``cfl_hmap``      ``test_hmap_unit``
+                               and last beat of an export
+``cp_rotate_verify_in_flight`` A key rotation is taken with verifies in     ``cfl_hmap``      ``test_hmap_unit``
+                               flight
+============================== ============================================ ================= ==================================
