@@ -850,7 +850,39 @@ every RTL file            ``property`` declarations                 Verilator gi
 Figures
 ~~~~~~~
 
-FIGURES_TEXT
+The figures were measured on this design with the run targets that ``make
+coverage`` depends on (``make run-verilator-<module>``), one or two at a
+time, and merged and reported by the commands of its recipe. They cover 29
+of the 31 Verilator runs that ``make coverage`` selects. The run of
+``test_hmap_rotate`` and the last extra seed run of ``test_reset`` were not
+finished. The ``test_gc_steady`` run was built before the cover points were
+added, so it counts for lines and branches only. Lines reach 98.7% (4,716 of
+4,776) and branches 97.9% (1,931 of 1,973).
+
+====================== ================ ================
+Files                  Lines            Branches
+====================== ================ ================
+``cfl_cmd*``           99.6%            98.6%
+``cfl_map*``           99.9%            99.4%
+``cfl_alloc*``         98.2%            98.0%
+``cfl_fsch*``          100.0%           99.4%
+``cfl_gc*``            96.6%            95.0%
+``cfl_hmap*``          100.0%           99.6%
+``cfl_csr*``           100.0%           100.0%
+``cfl_ram*``           100.0%           83.3%
+Total                  98.7%            97.9%
+====================== ================ ================
+
+Most of what is left is in the collector and the allocator. The collector's
+code for superblocks of more than one summary group runs only on the groups
+bench, and its walk of failed banks only in ``test_gc_failures``, both on the
+first simulator. The allocator's placement of 4-unit map pages runs only on
+the ``map4`` bench, also on the first simulator. The RAM wrappers return
+zeros for an address past their depth, which an assertion forbids.
+
+Verilator took 2.6 times as long as the first simulator for
+``test_gc_steady`` (2,970 s against 1,147 s on a shared machine), so only
+the three modules of ``LAST_SIM_ONLY`` moved to it.
 
 Cover points
 ------------
