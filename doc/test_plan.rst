@@ -852,12 +852,12 @@ Figures
 
 The figures were measured on this design with the run targets that ``make
 coverage`` depends on (``make run-verilator-<module>``), one or two at a
-time, and merged and reported by the commands of its recipe. They cover 29
+time, and merged and reported by the commands of its recipe. They cover 30
 of the 31 Verilator runs that ``make coverage`` selects. The run of
-``test_hmap_rotate`` and the last extra seed run of ``test_reset`` were not
-finished. The ``test_gc_steady`` run was built before the cover points were
-added, so it counts for lines and branches only. Lines reach 98.7% (4,716 of
-4,776) and branches 97.9% (1,931 of 1,973).
+``test_hmap_rotate`` was not finished in time. The ``test_gc_steady`` run
+was built before the cover points were added, so it counts for lines and
+branches only. Lines reach 98.7% (4,716 of 4,776) and branches 97.9% (1,931
+of 1,973).
 
 ====================== ================ ================
 Files                  Lines            Branches
@@ -882,7 +882,8 @@ zeros for an address past their depth, which an assertion forbids.
 
 Verilator took 2.6 times as long as the first simulator for
 ``test_gc_steady`` (2,970 s against 1,147 s on a shared machine), so only
-the three modules of ``LAST_SIM_ONLY`` moved to it.
+the three modules of ``LAST_SIM_ONLY`` moved to it. Coverage itself added
+about 4% to a Verilator run (``test_reset-seed2``, 142 s against 137 s).
 
 Cover points
 ------------
