@@ -852,12 +852,11 @@ Figures
 
 The figures were measured on this design with the run targets that ``make
 coverage`` depends on (``make run-verilator-<module>``), one or two at a
-time, and merged and reported by the commands of its recipe. They cover 30
-of the 31 Verilator runs that ``make coverage`` selects. The run of
-``test_hmap_rotate`` was not finished in time. The ``test_gc_steady`` run
-was built before the cover points were added, so it counts for lines and
-branches only. Lines reach 98.7% (4,716 of 4,776) and branches 97.9% (1,931
-of 1,973).
+time, and merged and reported by the commands of its recipe. They cover 31
+of the 31 Verilator runs that ``make coverage`` selects. The
+``test_gc_steady`` run was built before the cover points were added, so it
+counts for lines and branches only. Lines reach 98.7% (4,716 of 4,776) and
+branches 97.9% (1,931 of 1,973).
 
 ====================== ================ ================
 Files                  Lines            Branches
@@ -928,8 +927,8 @@ Cover point                    Event                                        Watc
 ``cp_wear_move``               Victim choice offers a wear-leveling victim  ``cfl_gc_select`` none
 ``cp_credit_holds_host``       The pacing credit holds the host with the    ``cfl_gc_pace``   ``test_regs``
                                pool above ``GC_LOW``
-``cp_rotate_export_in_flight`` A key rotation is taken between the first    ``cfl_hmap``      ``test_hmap_unit``
-                               and last beat of an export
-``cp_rotate_verify_in_flight`` A key rotation is taken with verifies in     ``cfl_hmap``      ``test_hmap_unit``
-                               flight
+``cp_rotate_export_in_flight`` A key rotation is taken between the first    ``cfl_hmap``      ``test_hmap_unit``,
+                               and last beat of an export                                     ``test_hmap_rotate``
+``cp_rotate_verify_in_flight`` A key rotation is taken with verifies in     ``cfl_hmap``      ``test_hmap_unit``,
+                               flight                                                         ``test_hmap_rotate``
 ============================== ============================================ ================= ==================================

@@ -138,6 +138,8 @@ def main():
     print(f"{len(points)} points read, {len(merged)} in {len(rtl_files)} RTL files, "
           f"kinds: {', '.join(sorted(kinds))}")
 
+    seen_files = {key[0] for key in merged}
+
     # Apply the exclusions to the points whose first line matches or lies in
     # an excluded region
     regions = {}
@@ -195,7 +197,7 @@ def main():
     # Fail on a file with processes but no points, because no run elaborated
     # it and its size is unknown. Files of wiring alone have no points.
     for name in rtl_files:
-        if name not in line_hits and name not in branches and any(
+        if name not in seen_files and any(
                 re.match(r"\s*always", text) for text in sources[name]):
             print(f"{Path(name).name:32} no points in the data")
             failures.append(f"{name} has no coverage points, no run elaborated it")
