@@ -187,9 +187,12 @@ needs some 15 million cycles (``OUTSIDE_TEST``), so CI does not run them.
 one module. ``TESTCASE`` picks cases within a module. Every module runs on
 both simulators, except ``test_gc_*``, ``test_map4_*``,
 ``test_write_target`` and the host-held map modules other than
-``test_hmap_basic`` and ``test_hmap_fallback``, which run on the first
-simulator only (``FIRST_SIM_ONLY``), because Verilator runs the GC tests
-several times slower and to keep CI near half an hour. The groups bench is
+``test_hmap_basic`` and ``test_hmap_fallback``, which run on one simulator
+only (``FIRST_SIM_ONLY``), because Verilator runs the GC tests several times
+slower and to keep CI near half an hour. That is the first simulator, except
+for ``test_gc_steady``, ``test_hmap_rotate`` and ``test_hmap_unit``
+(``LAST_SIM_ONLY``), which run on Verilator instead, because only Verilator
+measures coverage (see "Coverage" below). The groups bench is
 the test geometry with 128 pages a block and 32 superblocks, so that a
 superblock holds two summary groups. The host-held map's unit bench runs
 with behavioral HMAC pipes of a shorter latency unless ``HMAP_MAC=rtl``
@@ -819,7 +822,7 @@ are added or split. Every task has a limit of 300 seconds, and a task that
 fails, stays undecided or runs out of time fails the target. The four proofs
 take under half a minute when run one after another.
 
-=================== =============================== ====================== =================== ==================== ========================
+=================== =============================== ====================== =================== ==================== =================
 Unit                Property                        Sizes                  Mode                Depth                Assertions in simulation
 =================== =============================== ====================== =================== ==================== ========================
 ``cfl_fsch_idfree`` An operation ID goes out only   ``COUNT`` 4 and 3,     prove (abc pdr)     unbounded            ``a_alloc_is_free``,
@@ -868,3 +871,142 @@ The map unit's waiter lists hold 128 entries, a size fixed by the package,
 and a bounded run stalled at 11 cycles, so they have no proof. The
 intake's tag table is checked by simulation only. An export proof with
 ``REORDER`` 8 and ``SIGNS`` 4 did not finish in 400 seconds.
+=======
+Coverage
+--------
+
+Line and branch coverage comes from the Verilator runs of the cocotb tests,
+because the first simulator counts neither. Every Verilator bench is built
+with ``--coverage-line``, which places a point on each block and on each arm
+of an ``if``, a ``case`` and a conditional operator, and with
+``--coverage-user``, which counts the cover properties of ``dv/cover``. Each
+Verilator run writes ``coverage.dat`` into its run folder. ``COVERAGE=0``
+builds the benches without coverage.
+
+``make coverage`` runs the Verilator runs of ``make test`` that are not yet
+done, merges their data with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and runs ``dv/coverage.py`` on it. The target
+is part of ``make ci``. It fails when a Verilator run left no data, when line
+or branch coverage is below 90%, or when a cover point of the list below is
+missed or missing from the data. The report (``build/coverage/report.txt``)
+gives lines and branches for each file of ``rtl/cfl.f`` and in total, and
+``build/coverage/uncovered.txt`` lists every line and arm that no run
+reached.
+
+The script merges the points of every bench, configuration and instance by
+their place in the source, so a line is covered when any run reaches it in
+any configuration. A line counts once for every point that stands for it,
+and is covered when one of them was hit. A branch is one arm of an ``if``, a
+``case`` or a conditional operator. The simulation models of the memory
+macros are not counted. Code in a generate branch that no bench elaborates
+gets no point, so it needs no exclusion.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.txt`` holds the exclusions, one a line, each with its
+reason. An exclusion names a file pattern and a regular expression that the
+first source line of a point must match, so that it follows the code when
+lines move, or a region from such a line to the ```endif`` that closes it.
+The script reports an exclusion that matches nothing and a point excluded
+as unreachable that was hit.
+
+========================= ========================================= ==========================================
+File                      Code                                      Reason
+========================= ========================================= ==========================================
+every RTL file            Code between ```ifndef SYNTHESIS`` and    Assertions and the logic that feeds only
+                          its ```endif``                            them, which synthesis never sees
+every RTL file            ``property`` declarations                 Verilator gives a named property a block
+                                                                    point, although no logic of it runs. A
+                                                                    failing assertion stops the test anyway
+``cfl_cmd*.sv``           ``default`` arm of the tag state case     The case lists all six states of a reset
+                                                                    register
+``cfl_cmd*.sv``           ``default`` arm of the unit state case of The case lists all 18 states of a reset
+                          the hazard CAM                            register
+========================= ========================================= ==========================================
+
+Figures
+~~~~~~~
+
+The figures were measured on this design with the run targets that ``make
+coverage`` depends on (``make run-verilator-<module>``), one or two at a
+time, and merged and reported by the commands of its recipe. They cover 31
+of the 31 Verilator runs that ``make coverage`` selects. The
+``test_gc_steady`` run was built before the cover points were added, so it
+counts for lines and branches only. Lines reach 98.7% (4,716 of 4,776) and
+branches 97.9% (1,931 of 1,973).
+
+====================== ================ ================
+Files                  Lines            Branches
+====================== ================ ================
+``cfl_cmd*``           99.6%            98.6%
+``cfl_map*``           99.9%            99.4%
+``cfl_alloc*``         98.2%            98.0%
+``cfl_fsch*``          100.0%           99.4%
+``cfl_gc*``            96.6%            95.0%
+``cfl_hmap*``          100.0%           99.6%
+``cfl_csr*``           100.0%           100.0%
+``cfl_ram*``           100.0%           83.3%
+Total                  98.7%            97.9%
+====================== ================ ================
+
+Most of what is left is in the collector and the allocator. The collector's
+code for superblocks of more than one summary group runs only on the groups
+bench, and its walk of failed banks only in ``test_gc_failures``, both on the
+first simulator. The allocator's placement of 4-unit map pages runs only on
+the ``map4`` bench, also on the first simulator. The RAM wrappers return
+zeros for an address past their depth, which an assertion forbids.
+
+Verilator took 2.6 times as long as the first simulator for
+``test_gc_steady`` (2,970 s against 1,147 s on a shared machine), so only
+the three modules of ``LAST_SIM_ONLY`` moved to it. Coverage itself added
+about 4% to a Verilator run (``test_reset-seed2``, 142 s against 137 s).
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/cover``, bound
+into the units by ``dv/cover/cfl_cover_bind.sv``, so the RTL stays as it is.
+Most of them watch unit ports. ``make coverage`` fails when one of them is
+missed by every run.
+
+Four cover points are hit by no run of ``make coverage``, so the target
+fails on them. Only ``test_gc_failures`` fails programs of die groups other
+than host ones (a relocation and the first die group that carries a
+summary), and only ``test_gc_wear`` makes wear-leveling moves. Both run on
+the first simulator only, so these points are not measured, and it is not
+known whether any test fails a program of a cold or a map die group.
+
+============================== ============================================ ================= ==================================
+Cover point                    Event                                        Watched at        Hit in make coverage by
+============================== ============================================ ================= ==================================
+``cp_tags_all_busy``           All 32 tags in flight, followed from the     ``cfl_top``       ``test_regs``, ``test_evict``,
+                               host ports                                                     ``test_nohm_host_map``
+``cp_wbt_full``                The map writeback table has no free entry    ``cfl_map_wbt``   ``test_regs``, ``test_evict``,
+                                                                                              ``test_map_cache``,
+                                                                                              ``test_map_murphi``,
+                                                                                              ``test_map_random``
+``cp_fallback_tag``            An HMREAD falls back with reason TAG         ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_type``           An HMREAD falls back with reason TYPE        ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_subregion``      An HMREAD falls back with reason SUBREGION   ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_dirty``          An HMREAD falls back with reason DIRTY       ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_oob``            An HMREAD falls back with reason OOB         ``cfl_csr``       ``test_hmap_fallback``
+``cp_fallback_disabled``       An HMREAD without the host-held map          ``cfl_csr``       ``test_nohm_host_map``
+``cp_gc_cas_fail``             A relocation's CAS fails, because a host     ``cfl_csr``       ``test_regs``
+                               write or unmap won
+``cp_prog_fail_host``          A program of a host die group fails          ``cfl_alloc``     ``test_regs``
+``cp_prog_fail_gc``            A program of a GC die group fails            ``cfl_alloc``     none
+``cp_prog_fail_cold``          A program of a cold die group fails          ``cfl_alloc``     none
+``cp_prog_fail_map``           A program of a map die group fails           ``cfl_alloc``     none
+``cp_erase_fail``              An erase fails                               ``cfl_csr``       ``test_regs``
+``cp_retired``                 A superblock is retired                      ``cfl_csr``       ``test_regs``
+``cp_read_only_entry``         The block turns read-only                    ``cfl_csr``       ``test_regs``, ``test_illegal``
+``cp_map_loss``                The map loss flag is set                     ``cfl_csr``       ``test_regs``, ``test_evict``
+``cp_wear_move``               Victim choice offers a wear-leveling victim  ``cfl_gc_select`` none
+``cp_credit_holds_host``       The pacing credit holds the host with the    ``cfl_gc_pace``   ``test_regs``
+                               pool above ``GC_LOW``
+``cp_rotate_export_in_flight`` A key rotation is taken between the first    ``cfl_hmap``      ``test_hmap_unit``,
+                               and last beat of an export                                     ``test_hmap_rotate``
+``cp_rotate_verify_in_flight`` A key rotation is taken with verifies in     ``cfl_hmap``      ``test_hmap_unit``,
+                               flight                                                         ``test_hmap_rotate``
+============================== ============================================ ================= ==================================
