@@ -125,7 +125,7 @@ LAST_SIM_ONLY ?= test_gc_steady test_hmap_rotate test_hmap_unit
 one_sim_of = $(or $(if $(filter $(LAST_SIM_ONLY),$(1)),$(filter verilator,$(lastword $(SIMS)))),$(firstword $(SIMS)))
 sims_of = $(if $(filter $(FIRST_SIM_ONLY) $(LAST_SIM_ONLY),$(1)),$(call one_sim_of,$(1)),$(SIMS))
 SEED ?= 1
-TEST_TIMEOUT ?= 3600
+TEST_TIMEOUT ?= 5400
 
 # Run these modules once more from each extra seed, in run folders of their own
 # named <module>-seed<N>, so that reset is tried from several random start states

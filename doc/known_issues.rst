@@ -55,13 +55,34 @@ Tests outside CI
   earlier ran to cycle 2,300,000 with the pool never below 5 before it was
   stopped for time.
 
+Missed cover points
+-------------------
+
+The cover points below are missed by the Verilator runs of ``make
+coverage``, which alone count cover points. ``make coverage`` reports them
+apart, so that they do not fail the run, and fails if one of them is hit.
+
+* ``cp_prog_fail_gc``: only ``test_gc_failures`` fails programs outside the
+  host stream, and it runs on the first simulator only, which counts no
+  cover points. Moving it to Verilator would make it the longest run of CI
+  (an estimate of over an hour, not measured).
+* ``cp_prog_fail_map``: the same reason as ``cp_prog_fail_gc``.
+* ``cp_prog_fail_cold``: the same reason. It was not checked whether any
+  test fails a program of the cold stream at all.
+* ``cp_wear_move``: only ``test_gc_wear`` makes wear-leveling moves, and it
+  runs on the first simulator only.
+
 Missing features
 ----------------
 
-* Formal proofs are not set up. Every unit now runs at the top level, so
-  they join CI in the next landing. The layout flow (``make pnr``), the
-  equivalence check of the netlist and the gate-level test are not set up
-  either.
+* The layout flow (``make pnr``), the equivalence check of the routed
+  netlist and the gate-level test of the synthesized netlist are not set
+  up.
+* The formal proofs leave out the map unit's waiter lists (128 entries, a
+  size fixed by the package, where a bounded run stalled at 11 cycles), the
+  intake's tag table (checked in simulation only), and the export at its
+  shipped reorder and sign sizes (a proof at ``REORDER`` 8 and ``SIGNS`` 4
+  did not finish in 400 seconds).
 
 Missed targets and timing
 -------------------------

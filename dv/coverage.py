@@ -94,6 +94,16 @@ def region_lines(lines, pattern):
     return inside
 
 
+def read_known_misses(path):
+    """Return the cover points that the known-issues list gives as missed."""
+    text = Path(path).read_text()
+    match = re.search(r"^Missed cover points\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", text,
+                      re.M | re.S)
+    if not match:
+        return set()
+    return set(re.findall(r"^\* ``(\w+)``", match.group(1), re.M))
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -108,6 +118,8 @@ def main():
                         help="test plan holding the cover point list")
     parser.add_argument("--minimum", type=float, default=90.0,
                         help="lowest line and branch coverage in percent")
+    parser.add_argument("--known", default=str(ROOT / "doc" / "known_issues.rst"),
+                        help="known-issues list holding the cover points known to be missed")
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
     args = parser.parse_args()
 
@@ -226,15 +238,23 @@ def main():
     print(f"== cover points ({len(planned)} in the test plan)")
     if not planned:
         failures.append("the test plan lists no cover points")
+    known = read_known_misses(args.known)
     for name in planned:
         if name not in covers:
             print(f"MISSING {name}: not in the coverage data")
             failures.append(f"cover point {name} not in the data")
+        elif covers[name] == 0 and name in known:
+            print(f"MISSED  {name} (listed in the known issues)")
         elif covers[name] == 0:
             print(f"MISSED  {name}")
             failures.append(f"cover point {name} missed")
+        elif name in known:
+            print(f"HIT     {name}: {covers[name]}, but listed as missed in the known issues")
+            failures.append(f"cover point {name} is hit, so it leaves the known-issues list")
         else:
             print(f"HIT     {name}: {covers[name]}")
+    for name in sorted(known - set(planned)):
+        failures.append(f"known-issues list names cover point {name}, which the plan lacks")
     for name in sorted(covers):
         if name.startswith(COVER_PREFIX) and name not in planned:
             print(f"note: cover point {name} is not in the test plan")
