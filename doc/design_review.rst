@@ -38,7 +38,7 @@ First review
      - Pacing counts host and relocation units only, so map pages, summaries and pads sink the pool to the reserve and host writes wait.
      - high
      - Every non-relocation unit adds V credits and every relocation removes U - V.
-     - ``test_gc_steady.gc_steady``
+     - ``test_gc_steady.gc_steady``, and ``test_gc_map_reserve.gc_map_reserve`` with a full writeback table
    * - R5
      - Key rotation during an export signs the rest under the new epoch with an old generation, and a later export reuses that generation.
      - high
@@ -161,7 +161,7 @@ way, by a reviewer who had only the requirements and the changed plan.
      - At full size a half-live data victim causes about 4V map units through its CASes, which add more credit than its relocations remove. The host is held for the whole victim, the victim takes 2.5 superblocks to free one, nearly empty map victims then give all their space to the host, and the host ends up waiting at the reserve.
      - high
      - Host placement also waits while GC is active and the pool holds ``GC_LOW`` or fewer superblocks (reset value ``GC_RESERVE`` + 1 + ``MAP_PAGE_UNITS``), between victims too.
-     - ``make drive-model``; the free-superblock check of ``test_gc_steady.gc_steady`` and the reserve watch of ``test_write_target.write_target`` (outside CI and not run to its end, see the known-issues list)
+     - ``make drive-model``; the free-superblock check of ``test_gc_steady.gc_steady``, the reserve watch of ``test_gc_map_reserve.gc_map_reserve`` and the reserve watch of ``test_write_target.write_target`` (outside CI and not run to its end, see the known-issues list)
    * - M2
      - Map pages counted in the valid count break the rule that a valid count equals the L2P entries pointing into its superblock, for every map superblock.
      - medium

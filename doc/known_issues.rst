@@ -175,6 +175,8 @@ Weaknesses
 * In the GC tests more pad units are programmed than host units (6,668
   against 6,003 in ``gc_reset``), most of them for GC victims that wait on
   the programs of their relocations.
-* ``cfl_gc_engine.sv`` (897 lines), ``cfl_cmd.sv`` (749) and
-  ``cfl_cmd_cam.sv`` (710) are longer than the house limit of about 600
-  lines.
+* Five files hold more than the house limit of about 600 lines of logic,
+  counted without blank lines, comments and the assertion section:
+  ``cfl_alloc.sv`` (802), ``cfl_gc_engine.sv`` (701), ``cfl_gc_pend.sv``
+  (691), ``cfl_map.sv`` (610) and ``cfl_top.sv`` (823, nearly all of it
+  instance wiring).
