@@ -20,12 +20,15 @@ do not fail the run.
   carries about 200 map writebacks in each 100,000 cycles. Host commands
   wait on map misses, and the racing commands take most of what the stream
   allows, because the racer may use all 32 tags while the traffic generator
-  keeps fewer than 20 commands in flight. Pads of host die groups now wait
-  for host units (from about 200 pad units in each 100,000 cycles to 4),
-  and the host data placed rose by about half, but a run with that change
-  and the writeback-table change still hit the watchdog after accepting
-  22,782 commands, with between 4,000 and 5,999 of its 7,000 traffic units
-  written.
+  keeps fewer than 20 commands in flight. A change that made host pads wait
+  512 cycles for host units, and let held host units fill a host die group
+  asked to be padded, cut host pad units from about 200 to 4 in each
+  100,000 cycles and raised the host data placed by about half. With it and
+  the writeback-table change the run still hit the watchdog, after 22,782
+  accepted commands and between 4,000 and 5,999 of its 7,000 traffic units.
+  That change was taken out again before this landing, because with it
+  ``test_hmap_random`` saw a reload hint on an UNMAP response for a
+  subregion whose dirty count was not past the threshold.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
   pages stream four times the beats. In the first 700,000 cycles the
