@@ -27,8 +27,9 @@ do not fail the run.
   the writeback-table change the run still hit the watchdog, after 22,782
   accepted commands and between 4,000 and 5,999 of its 7,000 traffic units.
   That change was taken out again before this landing, because with it
-  ``test_hmap_random`` saw a reload hint on an UNMAP response for a
-  subregion whose dirty count was not past the threshold.
+  ``test_hmap_random`` failed on a reload hint that the testbench's
+  host-map model rejected. The hint was legal (see the weaknesses below),
+  but the model's fix could not be run through CI before this landing.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
   reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
   pages stream four times the beats. In the first 700,000 cycles the
@@ -178,6 +179,15 @@ Weaknesses
 * In the GC tests more pad units are programmed than host units (6,668
   against 6,003 in ``gc_reset``), most of them for GC victims that wait on
   the programs of their relocations.
+* The testbench's host-map model works out reload hints only from the
+  state after every accepted EXPORT, DEACTIVATE and rotation has taken
+  effect. A DEACTIVATE accepted during an export waits for the export's
+  response, and its slot still counts dirty bits meanwhile, so a hint that
+  the slot raises in that window is legal, and required by the
+  specification, but the model rejects it. The timing of the current design
+  has not produced this case in CI. A fix that lets such a hint leave until
+  the waiting command ends was tried outside the repository and passed
+  ``test_hmap_random`` in the case above.
 * Five files hold more than the house limit of about 600 lines of logic,
   counted without blank lines, comments and the assertion section:
   ``cfl_alloc.sv`` (802), ``cfl_gc_engine.sv`` (701), ``cfl_gc_pend.sv``
