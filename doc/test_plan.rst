@@ -921,8 +921,6 @@ every RTL file            ``property`` declarations                 Verilator gi
                                                                     failing assertion stops the test anyway
 ``cfl_cmd*.sv``           ``default`` arm of the tag state case     The case lists all six states of a reset
                                                                     register
-``cfl_cmd*.sv``           ``default`` arm of the unit state case of The case lists all 18 states of a reset
-                          the hazard CAM                            register
 ========================= ========================================= ==========================================
 
 Figures
