@@ -101,8 +101,8 @@ Missed targets and timing
   GC slots, which leave die groups of the GC stream waiting for reads, and
   its victims are about three quarters live, because the pool stays near
   ``GC_START`` and the free superblocks take most of the spare space. In a
-  partial run of the second fill with the pacing change described under
-  failing tests, the design walked 74 victims and relocated 25,449 units
+  partial run of the second fill with the current pacing, which holds the
+  host whenever GC is active, the design walked 74 victims and relocated 25,449 units
   where the model had 41 and 14,664, and missed the map cache about twice
   as often, so the measured write amplification may miss the model's by
   more than 3%. The cause has not been looked into.
@@ -119,7 +119,7 @@ Missed targets and timing
 * The full-size design misses 360 MHz at the slow corner by 189.5 ps in
   the netlist's own timing report (``make synth``), with 40 failing
   endpoints, while the synthesis layout estimate meets the clock with 2 ps
-  to spare. This is the best of two attempts in this landing: the first
+  to spare. This is the best of two attempts: the first
   integrated run missed by 275.9 ps in the SHA-256 round constant lookup
   and the valid-count forwarding, which were then registered a cycle early.
   The remaining failing paths are the first round's h+K+W sum of each HMAC
@@ -127,10 +127,10 @@ Missed targets and timing
   ready of the map's unit requests, which runs from the writeback table
   into the state of the command unit's entries (-97.0 ps). The synthesis
   run trades spare time for area and builds ripple-carry adders, so a
-  32-bit add takes most of a cycle. The run was made before the pacing
-  change and the padding change described above were taken back. Neither
-  touches the failing paths, and the design as landed was not synthesized
-  again.
+  32-bit add takes most of a cycle. The run was made on a design whose
+  logic differs from this one only by the shared FIFO and the split of the
+  command unit, which keep every unit's behaviour cycle for cycle. This
+  design was not synthesized.
 
 Weaknesses
 ----------

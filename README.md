@@ -90,10 +90,10 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (see the README's results for the time of the last clean run) |
+| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (about 51 minutes on eight cores for the previous landing's design, before coverage, formal proofs and the collector's mutants joined; the clean run of this design was not finished when it landed) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make coverage` | line and branch coverage of the Verilator test runs and the cover points of the test plan, against 90% (part of `make ci`, see the test plan's section "Coverage") |
-| `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on the first simulator only (`SIMS` picks the simulators, see `tools/README.rst`) |
+| `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on one simulator only, Verilator for the three that coverage needs (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
 | `make test_write_target` | the write target of the requirements (some 15 million cycles, hours, outside CI) |
 | `make test-hmap`, `make test-sha` | the unit benches of the host-held map and its HMAC pipes |
@@ -111,10 +111,11 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -189.5 ps, 40 failing endpoints (first round of an HMAC pipe, and the map's unit request ready into the command unit), run before a pacing change in the collector and a padding change in the map were taken back | `make synth` | no negative slack |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -189.5 ps, 40 failing endpoints (first round of an HMAC pipe, and the map's unit request ready into the command unit), run on a design whose logic differs from this one only by the shared FIFO and the split of the command unit, which were not synthesized | `make synth` | no negative slack |
 | worst setup slack, synthesis layout estimate | +2 ps (same run) | `make synth` | no negative slack |
 | cells and registers at full size | 577,425 cells, 133,174 registers, 279 memory macros | `make synth` | |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
+| line and branch coverage of the Verilator runs | lines 98.7%, branches 97.9%, 17 of 21 cover points hit in Verilator runs (the other four are listed in the known issues), measured by running the coverage runs one by one on the design before the shared FIFO and the split of the command unit | `make coverage` | 90% each |
 | 4,096-entry export with host-mapped reads at half rate | 149,684 cycles | `make test_hmap_targets` | at most 160,000 cycles |
 | HMAC pipes alone, back to back | one MAC per 31.0 cycles over four pipes | `make test_sha_mac` | 32.5 cycles by the plan's budget |
 | random-write throughput and write amplification | not measured: the test needs some 15 million cycles and was not run to its end | `make test_write_target` | requirements, section Targets |
