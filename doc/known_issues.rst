@@ -64,7 +64,14 @@ Missed cover points
 
 The cover points below are missed by the Verilator runs of ``make
 coverage``, which alone count cover points. ``make coverage`` reports them
-apart, so that they do not fail the run, and fails if one of them is hit.
+apart, so that they do not fail the run, and says so when one of them is
+hit.
+
+* ``cp_credit_holds_host``: its bind connected a port of the pacing unit
+  under a name that the pacing change had replaced, so the point read a
+  constant and was missed in the last clean run. The bind now connects the
+  GC-active input, but that was not run before this landing, so it is not
+  known whether ``test_gc_steady`` hits the point.
 
 * ``cp_prog_fail_gc``: only ``test_gc_failures`` fails programs outside the
   host stream, and it runs on the first simulator only, which counts no

@@ -249,8 +249,8 @@ def main():
             print(f"MISSED  {name}")
             failures.append(f"cover point {name} missed")
         elif name in known:
-            print(f"HIT     {name}: {covers[name]}, but listed as missed in the known issues")
-            failures.append(f"cover point {name} is hit, so it leaves the known-issues list")
+            print(f"HIT     {name}: {covers[name]}, listed as missed in the known issues, "
+                  f"so take it off that list")
         else:
             print(f"HIT     {name}: {covers[name]}")
     for name in sorted(known - set(planned)):

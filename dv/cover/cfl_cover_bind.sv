@@ -60,7 +60,7 @@ bind cfl_gc_select cfl_cover_gc u_cover_gc (
 bind cfl_gc_pace cfl_cover_pace u_cover_pace (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_gc_work (i_gc_work),
+    .i_gc_work (i_gc_active),
     .i_pool_low(i_free_count <= POOL_W'(i_gc_low)),
     .i_hold    (o_hold)
 );
