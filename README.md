@@ -90,7 +90,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (about 51 minutes on eight cores for the previous landing's design, before coverage, formal proofs and the collector's mutants joined; the clean run of this design was not finished when it landed) |
+| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (67 minutes on eight cores in a clean run of this design before its last two test-only changes) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make coverage` | line and branch coverage of the Verilator test runs and the cover points of the test plan, against 90% (part of `make ci`, see the test plan's section "Coverage") |
 | `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on one simulator only, Verilator for the three that coverage needs (`SIMS` picks the simulators, see `tools/README.rst`) |
@@ -115,7 +115,7 @@ The tools, their versions and which of them runs each step are in
 | worst setup slack, synthesis layout estimate | +2 ps (same run) | `make synth` | no negative slack |
 | cells and registers at full size | 577,425 cells, 133,174 registers, 279 memory macros | `make synth` | |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
-| line and branch coverage of the Verilator runs | lines 98.7%, branches 97.9%, 17 of 21 cover points hit in Verilator runs (the other four are listed in the known issues), measured by running the coverage runs one by one on the design before the shared FIFO and the split of the command unit | `make coverage` | 90% each |
+| line and branch coverage of the Verilator runs | lines 98.7% (4,694 of 4,756), branches 97.6% (1,902 of 1,948); 16 of 21 cover points hit, the other five listed in the known issues | `make coverage` | 90% each, every cover point |
 | 4,096-entry export with host-mapped reads at half rate | 149,684 cycles | `make test_hmap_targets` | at most 160,000 cycles |
 | HMAC pipes alone, back to back | one MAC per 31.0 cycles over four pipes | `make test_sha_mac` | 32.5 cycles by the plan's budget |
 | random-write throughput and write amplification | not measured: the test needs some 15 million cycles and was not run to its end | `make test_write_target` | requirements, section Targets |
