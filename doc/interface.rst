@@ -738,8 +738,11 @@ a free writeback table entry once no writeback is left to stream out
 (section Map pipeline). A miss to a segment whose writeback waits
 for its program fills by SLOT_READ instead (section Map cache). A die group
 asked to be padded takes the units that are ready to be placed in its
-stream first, and pad units only while none is ready. Pad units have OOB
-PAD and point at metadata slot 19.
+stream first, and pad units only while none is ready. In the host stream
+pad units wait until no host unit has been placed for 512 cycles, because
+host writes that wait on map misses arrive in bursts. A host die group asked
+to be padded is therefore full at the latest 512 cycles after its last
+host unit. Pad units have OOB PAD and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
@@ -906,7 +909,10 @@ one and the map stream at most M, and the pool stays above the reserve
 whenever the host takes a superblock. The pool term would instead stop host
 writes for the rest of the move as soon as the host had filled one
 superblock. Map writebacks, summaries, pads and host units
-placed again after a program failure are never held.
+placed again after a program failure are never held. While the pool holds
+more than ``GC_LOW`` superblocks, the credit does not hold host units that
+fill a host die group asked to be padded, because pad units would take the
+same room and the same credit in their place.
 
 A live data unit is read, placed in the GC stream (the cold stream for a
 wear-leveling move) and committed by CAS(LBA, old PPA -> new PPA). A live

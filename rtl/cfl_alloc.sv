@@ -136,6 +136,9 @@ module cfl_alloc
   localparam int GC_STREAM = 1;
   localparam int COLD_STREAM = COLD_STREAM_EN ? 2 : GC_STREAM;
   localparam int MAP_STREAM = STREAMS_USED - 1;
+
+  // Host write bursts that follow map misses come some hundred cycles apart
+  localparam int HOST_PAD_WAIT = 512;
   localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(STREAMS - 1);
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
@@ -288,6 +291,7 @@ module cfl_alloc
   logic [RETIRE_FAILS-1:0] retire_fail_valid_r;
   logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group_r;
   logic hold_host_r;
+  logic pad_fill_r;
   logic gc_pad_r;
   logic [CREDIT_ADD_W-1:0] credit_add_nxt;
   logic [CREDIT_SUB_W-1:0] credit_sub_nxt;
@@ -352,10 +356,12 @@ module cfl_alloc
     if (!i_rst_n) begin
       padp_valid_r <= 1'b0;
       hold_host_r  <= 1'b0;
+      pad_fill_r   <= 1'b0;
       gc_pad_r     <= 1'b0;
     end else begin
       padp_valid_r <= i_padp_valid && o_padp_ready;
       hold_host_r  <= i_gc_hold_host;
+      pad_fill_r   <= o_free_count > POOL_COUNT_W'(i_cfg.gc_low);
       gc_pad_r     <= i_gc_pad && active;
     end
   end
@@ -433,7 +439,8 @@ module cfl_alloc
         .PLANES        (PLANES),
         .PAGES         (PAGES),
         .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
-        .TRACKERS      (TRACKERS)
+        .TRACKERS      (TRACKERS),
+        .PAD_WAIT      (IS_HOST ? HOST_PAD_WAIT : 0)
     ) u_stream (
         .i_clk                 (i_clk),
         .i_rst_n               (i_rst_n),
@@ -448,6 +455,7 @@ module cfl_alloc
         .i_unit_slot           (stream_unit_slot),
         .i_unit_pad            (IS_HOST && feed_pad),
         .i_unit_hold           (IS_HOST && hold_host_r && !feed_redo),
+        .i_unit_pad_fill       (IS_HOST && pad_fill_r),
         .i_unit_redo           (IS_HOST && feed_redo),
         .o_unit_ppa            (unit_ppa[s]),
         .o_unit_tracker        (unit_tracker[s]),

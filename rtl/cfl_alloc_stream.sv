@@ -9,6 +9,7 @@ module cfl_alloc_stream
     parameter int PAGES = 1152,
     parameter int MAP_PAGE_UNITS = 4,
     parameter int TRACKERS = 4,
+    parameter int PAD_WAIT = 0,
     localparam int DG_UNITS = PLANES * UNITS_PER_PAGE,
     localparam int TRACKER_W = $clog2(TRACKERS),
     localparam int OPEN_UNITS_W = $clog2(DG_UNITS + 1),
@@ -31,6 +32,7 @@ module cfl_alloc_stream
     input  bslot_t                    i_unit_slot,
     input  logic                      i_unit_pad,
     input  logic                      i_unit_hold,
+    input  logic                      i_unit_pad_fill,
     input  logic                      i_unit_redo,
     output ppa_t                      o_unit_ppa,
     output logic   [   TRACKER_W-1:0] o_unit_tracker,
@@ -125,6 +127,7 @@ module cfl_alloc_stream
   localparam logic [SLOT_IDX_W-1:0] SUMMARY_SLOT = SLOT_IDX_W'(SUMMARY_MSLOT * UNITS_PER_PAGE);
   localparam bit MAP_PAGE_WHOLE = MAP_PAGE_UNITS == UNITS_PER_PAGE;
   localparam logic [SLOT_IDX_W-1:0] PAD_SLOT = SLOT_IDX_W'(MSLOT_PAD * UNITS_PER_PAGE);
+  localparam int PAD_WAIT_W = $clog2(PAD_WAIT + 2);
 
   // Write point
   logic open_r;
@@ -164,6 +167,7 @@ module cfl_alloc_stream
   logic place_summary;
   logic place_map_rest;
   logic place_pad;
+  logic unit_held;
   logic data_waiting;
   logic place_map_first;
   logic place_data;
@@ -196,6 +200,8 @@ module cfl_alloc_stream
 
   // Padding and map pages
   logic pad_pending_r;
+  logic [PAD_WAIT_W-1:0] pad_wait_r;
+  logic pad_due;
   logic pad_hit;
   logic pad_ppa_match;
   logic map_active_r;
@@ -242,7 +248,11 @@ module cfl_alloc_stream
   // Choose what to place. A die group asked to be padded takes the units
   // that are ready first and pad units only while none is, because a pad
   // placed ahead of a waiting unit only adds write amplification and pacing
-  // credit.
+  // credit. For the same reason a held host unit may fill such a group, as
+  // long as the pool lies above GC_LOW. Pad units wait until no unit has
+  // come for PAD_WAIT cycles, because host writes that wait on map misses
+  // arrive in bursts and would otherwise find their group already padded.
+  assign unit_held = i_unit_hold && !(pad_pending_r && i_unit_pad_fill);
   assign moving = assembly_full_r && !ready_valid_r;
   assign room = i_active && open_r && (!assembly_full_r || moving) && !summary_reading;
   assign map_needs_pad = MAP_PAGE_WHOLE && ((unit_r != '0) || plane_page_summary);
@@ -250,12 +260,14 @@ module cfl_alloc_stream
   assign live_room = room && !write_failed;
   assign place_summary = live_room && at_summary && !summary_busy_r;
   assign place_map_rest = live_room && !at_summary && map_active_r;
-  assign data_waiting = i_unit_valid && !i_unit_hold;
+  assign data_waiting = i_unit_valid && !unit_held;
+  assign pad_due = pad_wait_r == PAD_WAIT_W'(PAD_WAIT);
   assign place_pad = live_room && !at_summary && !map_active_r &&
-      ((i_map_valid && map_needs_pad) || (pad_pending_r && !i_map_valid && !data_waiting));
+      ((i_map_valid && map_needs_pad) ||
+       (pad_pending_r && pad_due && !i_map_valid && !data_waiting));
   assign place_map_first = live_room && !at_summary && !map_active_r && i_map_valid &&
       !map_needs_pad;
-  assign data_slot = live_room && !at_summary && !map_active_r && !i_map_valid && !i_unit_hold &&
+  assign data_slot = live_room && !at_summary && !map_active_r && !i_map_valid && !unit_held &&
       (!pad_pending_r || i_unit_valid);
   assign place_data = data_slot && i_unit_valid;
   assign place_real = place_summary || place_map_rest || place_pad || place_map_first || place_data;
@@ -505,6 +517,7 @@ module cfl_alloc_stream
       ready_valid_r      <= 1'b0;
       ready_summary_r    <= 1'b0;
       pad_pending_r      <= 1'b0;
+      pad_wait_r         <= '0;
       map_active_r       <= 1'b0;
       map_forced_r       <= 1'b0;
       map_unit_r         <= '0;
@@ -541,6 +554,11 @@ module cfl_alloc_stream
 
       // Padding ends with the die group
       pad_pending_r <= (pad_pending_r || pad_hit) && !(place_any && group_end) && !void_close;
+      if (!pad_pending_r || place_data) begin
+        pad_wait_r <= '0;
+      end else if (!pad_due) begin
+        pad_wait_r <= pad_wait_r + 1'b1;
+      end
 
       // Units 1 to 3 of a map page follow unit 0
       if (place_void || void_close) begin
@@ -625,6 +643,15 @@ module cfl_alloc_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       place_pad && !(i_map_valid && map_needs_pad) |-> !i_map_valid && !data_waiting)
   else $error("cfl_alloc_stream %0d: pad placed ahead of a waiting unit", STREAM);
+
+  a_pad_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pad_wait_r) <= PAD_WAIT)
+  else $error("cfl_alloc_stream %0d: pad wait count past its limit", STREAM);
+
+  a_held_unit_fills_pad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      place_data && i_unit_hold |-> pad_pending_r && i_unit_pad_fill)
+  else $error("cfl_alloc_stream %0d: held unit placed outside a padded die group", STREAM);
 
   // Map pages
   a_map_page_whole :
