@@ -313,6 +313,24 @@ class HostMapModel:
                         raced = True
             state.dirty(lba, owner, raced)
         self._update_hint(lba)
+        self._update_waiting_hint(lba)
+
+    def _update_waiting_hint(self, lba):
+        """A slot that an accepted EXPORT, DEACTIVATE or rotation has not yet changed still
+        counts its sets, so its hint may leave until that command ends."""
+        subregion = subregion_of(lba)
+        for position in range(len(self.states) - 1):
+            state = self.states[position][1]
+            index = state.slot_of(subregion)
+            if index is None:
+                continue
+            slot = state.slots[index]
+            later = self.states[position + 1][1].slot_of(subregion)
+            if later == index and self.states[position + 1][1].slots[later].generation == slot.generation:
+                continue
+            if slot.hint is None and slot.possible_count() > self.threshold:
+                slot.hint = "possible"
+                self.optional_hints.append((subregion, self.states[position + 1][0]))
 
     def settle(self, owner, cycle):
         for _, state in self.states:
