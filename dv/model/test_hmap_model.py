@@ -225,6 +225,48 @@ def test_hints_leave_lowest_slot_first_and_drop_on_clear():
     assert model.undelivered() == []
 
 
+def deactivate_behind_export(threshold):
+    model = HostMapModel(threshold=threshold)
+    model.rotate(1, KEY, NONCE)
+    model.end(1)
+    model.export(2, 1)
+    model.end(2)
+    model.export(3, 0)
+    model.deactivate(4, 1)
+    return model
+
+
+def test_hint_may_leave_while_a_deactivate_of_its_slot_waits():
+    model = deactivate_behind_export(threshold=2)
+    for cycle, lba in enumerate((4096, 4097, 4098), start=10):
+        settle_write(model, f"w{cycle}", lba, cycle)
+
+    # The slot still counts sets until the deactivate ends, so one hint may leave
+    assert model.response_hint(1, 1, 20) is None
+    assert "no dirty count" in model.response_hint(1, 1, 21)
+    model.end(3)
+    model.end(4)
+    assert model.undelivered() == []
+
+
+def test_hint_is_refused_below_the_threshold_and_after_the_deactivate():
+    model = deactivate_behind_export(threshold=2)
+    settle_write(model, "a", 4096, 10)
+    settle_write(model, "b", 4097, 11)
+    assert "no dirty count" in model.response_hint(1, 1, 12)
+
+    # Crossing while waiting opens a hint, and the deactivate's end closes it again
+    settle_write(model, "c", 4098, 13)
+    model.end(3)
+    model.end(4)
+    assert "no dirty count" in model.response_hint(1, 1, 14)
+    settle_write(model, "d", 4099, 15)
+    assert "no dirty count" in model.response_hint(1, 1, 16)
+
+    # Subregion 0, whose export is the command in front, raised nothing
+    assert "no dirty count" in model.response_hint(1, 0, 17)
+
+
 def ftl_with_key(geometry=None):
     model = FtlModel(geometry) if geometry else FtlModel()
     number = model.rotate(KEY, NONCE)
