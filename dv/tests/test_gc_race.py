@@ -26,7 +26,7 @@ LBA_BITS = next(width for field, _, width in OOB.fields if field == "lba")
 RACE_WINDOW = 4_000
 
 
-async def watch_relocation_cases(dut, env, cases):
+async def watch_relocation_cas(dut, env, cas_cycles):
     """Note the cycle of every relocation CAS by LBA, for the race report."""
     edge = RisingEdge(dut.i_clk)
     while True:
@@ -34,14 +34,14 @@ async def watch_relocation_cases(dut, env, cases):
         if str(dut.gcas_valid.value) == "1" and str(dut.gcas_ready.value) == "1":
             value = dut.gcas.value
             lba = value.to_unsigned() >> (len(value) - LBA_BITS)
-            cases.setdefault(lba, []).append(env.cycle)
+            cas_cycles.setdefault(lba, []).append(env.cycle)
 
 
-def raced_in_flight(launched, cases):
+def raced_in_flight(launched, cas_cycles):
     """Races whose WRITE was accepted before the next relocation CAS of its LBA."""
     count = 0
     for lba, read_cycle, command in launched:
-        later = [cycle for cycle in cases.get(lba, ()) if cycle >= read_cycle]
+        later = [cycle for cycle in cas_cycles.get(lba, ()) if cycle >= read_cycle]
         if later and command.accepted is not None and command.accepted < later[0]:
             count += 1
     return count
@@ -70,8 +70,8 @@ async def race(dut, name):
                     counts["queued"] += 1
         observer.on_gc_read.append(on_gc_read)
 
-        cases = {}
-        watch = cocotb.start_soon(watch_relocation_cases(dut, env, cases))
+        cas_cycles = {}
+        watch = cocotb.start_soon(watch_relocation_cas(dut, env, cas_cycles))
 
         async def racer():
             while True:
@@ -109,7 +109,7 @@ async def race(dut, name):
         succeeded, failed, unknown = env.classify_relocations()
         env.log.info("cycle %d: %d races launched (%d accepted ahead of their copy's CAS), "
                      "%d dropped as stale, relocation CASes: %d succeeded, %d failed, %d open",
-                     env.cycle, len(launched), raced_in_flight(launched, cases),
+                     env.cycle, len(launched), raced_in_flight(launched, cas_cycles),
                      counts["stale"], succeeded, failed, unknown)
         if len(launched) < RACES:
             env.fail(f"only {len(launched)} overwrites raced a GC copy")
