@@ -39,6 +39,13 @@ RUNAWAY_UNITS = 50_000
 RUNAWAY_WA = 20
 RATIO_RUNAWAY_WA = 200
 
+# Write-target test, in host units after the two fills: random writes at zero latency, then
+# with every flash time scaled by WRITE_TARGET_SCALE a settling part and the window
+WRITE_TARGET_SCALE = 1 / 250
+WRITE_TARGET_WARMUP = 25_000
+WRITE_TARGET_SETTLE = 200
+WRITE_TARGET_WINDOW = 2_000
+
 
 @dataclass
 class Settings:
@@ -1208,26 +1215,40 @@ def erase_factor_for(geometry):
     return geometry.pages / FULL_PAGES
 
 
-def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale=1 / 1000,
-                         settle_units=500, settings=None, geometry=TEST_GEOMETRY, log=None,
-                         erase_factor=None):
+def predict_write_target(seed=1, steady_units=WRITE_TARGET_WINDOW,
+                         warmup_units=WRITE_TARGET_WARMUP, scale=WRITE_TARGET_SCALE,
+                         settle_units=WRITE_TARGET_SETTLE, settings=None,
+                         geometry=TEST_GEOMETRY, log=None, erase_factor=None,
+                         progress_every=None):
     """Run the write-target workload and return the measured window's figures.
 
     Both fills and warmup_units random writes run at zero latency. Then the flash times
     take scale, erases also erase_factor, settle_units more writes let the queues fill,
-    and the window follows.
+    and the window follows. With progress_every and log, the fills and the warm-up log
+    their totals every progress_every host units, in the terms of the test's own lines.
     """
     if erase_factor is None:
         erase_factor = erase_factor_for(geometry)
     model = DriveModel(geometry, settings, scale=0.0)
     workload = write_target_workload(geometry, seed)
     started = time.time()
+    step = progress_every if log and progress_every else 10 ** 9
     for phase in (1, 2):
-        model.run(workload, 10 ** 9, stop_phase=phase)
+        first = model.host_written
+        while True:
+            model.run(workload, step, stop_phase=phase)
+            if step < 10 ** 9:
+                log(progress_line(model, model.host_written - first))
+            if model._phase_ended():
+                break
         if log:
             log(f"fill {phase} done: {model.host_written} host units, "
                 f"{model.counters['victims']} victims, pool {len(model.pool)}")
-    model.run(workload, warmup_units)
+    first = model.host_written
+    while model.host_written - first < warmup_units:
+        model.run(workload, min(step, warmup_units - (model.host_written - first)))
+        if step < 10 ** 9:
+            log(progress_line(model, model.host_written - first))
     if log:
         log(f"warm-up done: {model.host_written} host units, "
             f"{model.counters['victims']} victims, pool {len(model.pool)}")
@@ -1240,6 +1261,19 @@ def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale
     result["bandwidth"] = model.program_bandwidth()
     result["run_seconds"] = time.time() - started
     return result
+
+
+def progress_line(model, written):
+    """Totals so far, named as in the write-target test's progress lines."""
+    programmed = dict(zip(KIND_NAMES, model.programmed))
+    counters = model.counters
+    return (f"{written} units written in this part: programmed host {programmed['host']}, "
+            f"gc {programmed['gc']}, map {programmed['map']}, summary "
+            f"{programmed['summary']}, pad {programmed['pad']}; map reads "
+            f"{counters['map_reads']}, slot reads {counters['slot_reads']}, writebacks "
+            f"{counters['writebacks']}, summary reads {counters['summary_reads']}, gc reads "
+            f"{counters['gc_reads']}, erases {counters['erases']}; victims "
+            f"{counters['victims']}, pool {len(model.pool)}")
 
 
 # Full-size figures the ratio geometry keeps
@@ -1384,19 +1418,22 @@ def main(argv=None):
                                                  "at a geometry with the product's ratios.")
     parser.add_argument("--ratio", action="store_true",
                         help="run the geometry with the product's map ratios")
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seed", type=int, default=1,
+                        help="workload seed, which the write-target test logs as its seed")
     parser.add_argument("--drive-writes", type=float, default=3.0,
                         help="random writes before the window, in drive fills (--ratio)")
     parser.add_argument("--window-writes", type=float, default=1.0,
                         help="random writes in the window, in drive fills (--ratio)")
-    parser.add_argument("--steady", type=int, default=20_000,
+    parser.add_argument("--steady", type=int, default=WRITE_TARGET_WINDOW,
                         help="measured random 4 KiB writes after the warm-up")
-    parser.add_argument("--warmup", type=int, default=30_000,
+    parser.add_argument("--warmup", type=int, default=WRITE_TARGET_WARMUP,
                         help="random 4 KiB writes at zero latency after the fills")
-    parser.add_argument("--settle", type=int, default=500,
+    parser.add_argument("--settle", type=int, default=WRITE_TARGET_SETTLE,
                         help="random 4 KiB writes with timing on before the window")
-    parser.add_argument("--scale", type=float, default=1 / 1000,
+    parser.add_argument("--scale", type=float, default=WRITE_TARGET_SCALE,
                         help="common factor on every flash time in the measured phase")
+    parser.add_argument("--progress", type=int, default=None,
+                        help="log totals every this many host units of the fills and warm-up")
     parser.add_argument("--segment-order", choices=["ascending", "first_seen"],
                         default="ascending")
     args = parser.parse_args(argv)
@@ -1409,7 +1446,8 @@ def main(argv=None):
             return 0
         result = predict_write_target(args.seed, args.steady, args.warmup, args.scale,
                                       args.settle, settings,
-                                      log=lambda text: print(text, flush=True))
+                                      log=lambda text: print(text, flush=True),
+                                      progress_every=args.progress)
     except ModelStall as stall:
         print(f"no steady state: {stall}")
         return 1
