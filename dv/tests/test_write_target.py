@@ -5,8 +5,9 @@ import time
 import cocotb
 
 from model.cfl_model import REG_GC_RESERVE, read_write_registers
-from model.drive_model import (ModelStall, Settings, erase_factor_for, format_result,
-                               predict_write_target, write_target_workload)
+from model.drive_model import (WRITE_TARGET_SCALE, WRITE_TARGET_SETTLE, WRITE_TARGET_WARMUP,
+                               WRITE_TARGET_WINDOW, ModelStall, Settings, erase_factor_for,
+                               format_result, predict_write_target, write_target_workload)
 from model.encodings import HOP_WRITE
 from model.nand_model import PROGRAM_CYCLES, TRANSFER_CYCLES_PER_PLANE, Timing
 from tb.env import CflEnv
@@ -17,10 +18,10 @@ from tb.traffic import ReserveWatch, test_seed, timeout_ns
 # and the block erase time also by pages per block over 1,152. At this scale a program
 # still takes longer than the metadata streams need for the map traffic of its units, so
 # the window measures the flash and not the streams.
-SCALE = 1 / 250
-WARMUP = 25_000
-SETTLE = 200
-WINDOW = 2_000
+SCALE = WRITE_TARGET_SCALE
+WARMUP = WRITE_TARGET_WARMUP
+SETTLE = WRITE_TARGET_SETTLE
+WINDOW = WRITE_TARGET_WINDOW
 UNSCALED_WINDOW = 1_000
 MAX_CYCLES = 16_000_000
 THROUGHPUT_SHARE = 0.95
@@ -47,6 +48,18 @@ def window_figures(env, start, end):
             "host_per_cycle": host / cycles, "die_split": split}
 
 
+def report_progress(env, written):
+    counts = env.nand.counts
+    env.log.info("cycle %d: %d units written in this part, %d relocated so far",
+                 env.cycle, written, counts["gc"])
+    env.log.info("cycle %d: totals: programmed host %d, gc %d, map %d, summary %d, pad %d; "
+                 "map reads %d, slot reads %d, writebacks %d, summary reads %d, gc reads %d, "
+                 "erases %d", env.cycle, counts["host"], counts["gc"], counts["map"],
+                 counts["summary"], counts["pad"], counts["map_reads"], counts["slot_reads"],
+                 env.writeback_frames, counts["summary_reads"], counts["gc_reads"],
+                 counts["erases"])
+
+
 async def write_units(env, workload, units=None, phase=None, report_every=4_000):
     """Submit writes from the workload, keeping every tag busy, for units or a whole phase."""
     written = 0
@@ -59,8 +72,7 @@ async def write_units(env, workload, units=None, phase=None, report_every=4_000)
         written += item[1]
         if written >= next_report:
             next_report += report_every
-            env.log.info("cycle %d: %d units written in this part, %d relocated so far",
-                         env.cycle, written, env.nand.counts["gc"])
+            report_progress(env, written)
     return written, None
 
 
