@@ -1273,7 +1273,8 @@ def progress_line(model, written):
             f"{counters['map_reads']}, slot reads {counters['slot_reads']}, writebacks "
             f"{counters['writebacks']}, summary reads {counters['summary_reads']}, gc reads "
             f"{counters['gc_reads']}, erases {counters['erases']}; victims "
-            f"{counters['victims']}, pool {len(model.pool)}")
+            f"{counters['victims']}, pool {len(model.pool)}, write buffer "
+            f"{model.head - model.tail}")
 
 
 # Full-size figures the ratio geometry keeps
