@@ -54,10 +54,11 @@ def report_progress(env, written):
                  env.cycle, written, counts["gc"])
     env.log.info("cycle %d: totals: programmed host %d, gc %d, map %d, summary %d, pad %d; "
                  "map reads %d, slot reads %d, writebacks %d, summary reads %d, gc reads %d, "
-                 "erases %d", env.cycle, counts["host"], counts["gc"], counts["map"],
-                 counts["summary"], counts["pad"], counts["map_reads"], counts["slot_reads"],
-                 env.writeback_frames, counts["summary_reads"], counts["gc_reads"],
-                 counts["erases"])
+                 "erases %d; write buffer %d", env.cycle, counts["host"], counts["gc"],
+                 counts["map"], counts["summary"], counts["pad"], counts["map_reads"],
+                 counts["slot_reads"], env.writeback_frames, counts["summary_reads"],
+                 counts["gc_reads"], counts["erases"],
+                 env.model.counters["HOST_WRITE_UNITS"] - counts["host"])
 
 
 async def write_units(env, workload, units=None, phase=None, report_every=4_000):
