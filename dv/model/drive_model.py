@@ -1219,13 +1219,15 @@ def predict_write_target(seed=1, steady_units=WRITE_TARGET_WINDOW,
                          warmup_units=WRITE_TARGET_WARMUP, scale=WRITE_TARGET_SCALE,
                          settle_units=WRITE_TARGET_SETTLE, settings=None,
                          geometry=TEST_GEOMETRY, log=None, erase_factor=None,
-                         progress_every=None):
+                         progress_every=None, unscaled_units=None):
     """Run the write-target workload and return the measured window's figures.
 
     Both fills and warmup_units random writes run at zero latency. Then the flash times
     take scale, erases also erase_factor, settle_units more writes let the queues fill,
-    and the window follows. With progress_every and log, the fills and the warm-up log
-    their totals every progress_every host units, in the terms of the test's own lines.
+    and the window follows. With unscaled_units, a second window of that many host units
+    follows with the datasheet erase time, after settle_units more. With progress_every
+    and log, the fills and the warm-up log their totals every progress_every host units,
+    in the terms of the test's own lines.
     """
     if erase_factor is None:
         erase_factor = erase_factor_for(geometry)
@@ -1259,6 +1261,16 @@ def predict_write_target(seed=1, steady_units=WRITE_TARGET_WINDOW,
     model.check()
     result = model.window()
     result["bandwidth"] = model.program_bandwidth()
+
+    # A second window with the datasheet erase time follows the first, as in the test
+    if unscaled_units:
+        model.set_scale(scale, 1.0)
+        model.run(workload, settle_units)
+        model.start_window()
+        model.run(workload, unscaled_units)
+        model.check()
+        result["unscaled"] = model.window()
+        result["unscaled"]["bandwidth"] = model.program_bandwidth()
     result["run_seconds"] = time.time() - started
     return result
 

@@ -213,6 +213,14 @@ def test_write_target_prediction_is_repeatable():
     assert shares["program"] > 0.3 and shares["erase"] > 0
 
 
+def test_unscaled_window_follows_the_scaled_one():
+    result = predict_write_target(seed=4, steady_units=1_000, warmup_units=3_000,
+                                  settle_units=200, unscaled_units=500)
+    second = result["unscaled"]
+    assert abs(second["host_units"] - 500) <= 16
+    assert second["die_split"]["erase"] > 4 * result["die_split"]["erase"]
+
+
 def test_cold_stream_takes_wear_leveling_moves():
     settings = Settings(wl_limit=0, wl_interval=0, gc_start=50, gc_stop=52)
     model = DriveModel(settings=settings)
