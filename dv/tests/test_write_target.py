@@ -127,15 +127,18 @@ def compare(env, label, measured, predicted):
     return problems
 
 
-def predict(env, seed, units, erase_factor, label):
+def predict(env, seed, erase_factor, label):
     try:
-        predicted = predict_write_target(seed=seed, steady_units=units, warmup_units=WARMUP,
+        predicted = predict_write_target(seed=seed, steady_units=WINDOW, warmup_units=WARMUP,
                                          settle_units=SETTLE, scale=SCALE, settings=Settings(),
-                                         erase_factor=erase_factor)
+                                         erase_factor=erase_factor,
+                                         unscaled_units=UNSCALED_WINDOW)
     except ModelStall as stall:
         env.log.error("model, %s: no steady state: %s", label, stall)
         return None
     env.log.info("model prediction, %s:\n%s", label, format_result(predicted))
+    env.log.info("model prediction, unscaled tBERS, after that window:\n%s",
+                 format_result(predicted["unscaled"]))
     return predicted
 
 
@@ -153,7 +156,7 @@ async def write_target(dut):
     watch = None
     try:
         problems = []
-        predicted = predict(env, seed, WINDOW, scaled.erase_factor,
+        predicted = predict(env, seed, scaled.erase_factor,
                             f"tBERS scaled by {geometry.pages}/1152")
         if predicted is None:
             problems.append("the model reaches no steady state")
@@ -183,7 +186,7 @@ async def write_target(dut):
         # Window with the datasheet erase time, reported only
         measured = await measure(env, workload, unscaled, UNSCALED_WINDOW, "unscaled tBERS")
         compare(env, "unscaled tBERS (for information, not a target)", measured,
-                predict(env, seed, UNSCALED_WINDOW, 1.0, "unscaled tBERS"))
+                predicted["unscaled"] if predicted is not None else None)
         watch.stop()
         env.log.info("POOL sampled %d times, lowest %s, %d samples at or below the reserve "
                      "of %d", watch.samples, watch.low, len(watch.at_reserve), reserve)
