@@ -246,6 +246,7 @@ class DriveModel:
         self.writebacks = {}
         self.deferred_writebacks = deque()
         self.deferred = {}
+        self.stalled_commits = deque()
         self.gc_references = False
 
         # GC
@@ -279,7 +280,7 @@ class DriveModel:
                          "gc_writebacks": 0, "erases": 0, "pad_requests": 0,
                          "cache_misses": 0, "cache_refs": 0, "summary_reads": 0,
                          "gc_reads": 0, "host_sb_waits": 0, "released_units": 0,
-                         "gc_written_units": 0, "cache_overruns": 0}
+                         "gc_written_units": 0, "cache_overruns": 0, "stalls": 0}
         self.pool_low = len(self.pool)
         self.pool_samples = []
         self.runaway = RUNAWAY_WA
@@ -384,7 +385,7 @@ class DriveModel:
         while accepted < settings.host_units_per_cycle:
             if self.host_written >= self.host_limit:
                 return
-            if self.head - self.tail >= settings.write_buffer:
+            if self.head - self.tail >= settings.write_buffer or self._map_stalled():
                 self.host_blocked = True
                 return
             lba = self._next_unit()
@@ -416,7 +417,7 @@ class DriveModel:
         size = self.settings.write_buffer
         while self.tail < self.head and self.entry_freed[self.tail % size]:
             self.tail += 1
-        if self.host_blocked and self.head - self.tail < size:
+        if self.host_blocked and self.head - self.tail < size and not self._map_stalled():
             self.host_blocked = False
             self._host_wake()
 
@@ -680,7 +681,10 @@ class DriveModel:
         for kind, key, extra, location in group.units:
             self.programmed[kind] += 1
             if kind == K_HOST:
-                self._commit_cas(key, extra, location)
+                if self._map_stalled():
+                    self.stalled_commits.append((key, extra, location))
+                else:
+                    self._commit_cas(key, extra, location)
             elif kind == K_RELOC:
                 self._relocation_programmed(key, extra, location)
             elif kind == K_MAP and extra not in seen:
@@ -724,9 +728,11 @@ class DriveModel:
                 if writeback is None or not (dirty or writeback.forced):
                     break
             else:
-                # The map pipeline would stall here until a writeback is done. The model
-                # lets the cache run over by a slot instead, counts it and evicts the
-                # extra slot once a writeback is done.
+                # The map pipeline would stall here until a writeback is done. A stall
+                # on a full table stops later requests first, so this is left for the
+                # request that caused it and a group commit already under way. The
+                # model lets the cache run over by a slot for them, counts it and
+                # evicts the extra slot once a writeback is done.
                 if size < self.settings.cache_slots:
                     self.counters["cache_overruns"] += 1
                 return
@@ -778,7 +784,8 @@ class DriveModel:
         """Stream out a segment and place it, or hold it while the table is full.
 
         The map pipeline stalls while the table is full, so the model places the page
-        once an entry frees and pads each placed writeback's die group only once.
+        once an entry frees and pads each placed writeback's die group only once. Host
+        units, host commits and GC checks and commits wait until no page is held.
         """
         self.counters["writebacks"] += 1
         if self.gc_references and not forced:
@@ -790,11 +797,29 @@ class DriveModel:
         if len(self.writebacks) >= self.settings.writeback_entries:
             for other in list(self.writebacks.values()):
                 self._pad(other.group, "writeback table full")
+            if not self.deferred_writebacks:
+                self.counters["stalls"] += 1
             self.deferred_writebacks.append(writeback)
             self.deferred[segment] = writeback
             return
         self.writebacks[segment] = writeback
         self._place_or_backlog(MAP, K_MAP, segment, writeback)
+
+    def _map_stalled(self):
+        """A dirty victim waits for a writeback table entry, so the map pipeline stalls
+        and no later request reaches the cache until a writeback is done."""
+        return bool(self.deferred_writebacks)
+
+    def _end_stall(self):
+        """Let the requests that waited behind the stall go, in the order they came."""
+        while self.stalled_commits and not self._map_stalled():
+            self._commit_cas(*self.stalled_commits.popleft())
+        if self._map_stalled():
+            return
+        self._advance_victim()
+        if self.host_blocked and self.head - self.tail < self.settings.write_buffer:
+            self.host_blocked = False
+            self._host_wake()
 
     def _writeback_done(self, writeback, location):
         segment = writeback.segment
@@ -814,6 +839,8 @@ class DriveModel:
             del self.deferred[waiting.segment]
             self.writebacks[waiting.segment] = waiting
             self._place_or_backlog(MAP, K_MAP, waiting.segment, waiting)
+        if not self._map_stalled():
+            self._end_stall()
 
     def _map_read(self, location):
         self.counters["map_reads"] += 1
@@ -941,7 +968,7 @@ class DriveModel:
         base = victim.sb * self.units_per_sb
         checks = victim.checks
         self.gc_references = True
-        while checks:
+        while checks and not self._map_stalled():
             segment, offset = checks[0]
             kind, key = self.contents[victim.sb][offset]
             if kind == K_MAP:
@@ -1051,11 +1078,14 @@ class DriveModel:
         victim = self.victim
         if victim is None:
             return
-        if victim.checking is not None and not victim.paused and self._force_room(victim):
+        stalled = self._map_stalled()
+        if victim.checking is not None and not victim.paused and self._force_room(victim) \
+                and not stalled:
             self._run_checks(victim)
             return
         for group in victim.groups[:victim.next_group]:
-            if group.checked and not group.committed and group.unprogrammed == 0:
+            if group.checked and not group.committed and group.unprogrammed == 0 and \
+                    not self._map_stalled():
                 self._commit_group(group)
         self._next_summary()
 

@@ -89,6 +89,26 @@ def test_lru_evicts_the_least_recent_and_writes_back_dirty_slots():
     assert list(model.cache)[-3:] == [0, 16, 17]
 
 
+def test_full_writeback_table_stalls_the_map_pipeline():
+    model = DriveModel(settings=Settings(cache_slots=2, writeback_entries=1), scale=0.01)
+    model.drain()
+    segment_lbas = [segment * model.geometry.seg_entries for segment in range(5)]
+    workload = iter([(lba, 1, 0) for lba in segment_lbas])
+    model.run(workload, 4)
+
+    # The second dirty victim finds the table full, so the next host unit waits until
+    # the padded map page is programmed
+    assert model.counters["stalls"] == 1 and model._map_stalled()
+    stalled_at = model.now
+    model.run(workload, 1)
+    assert model.now > stalled_at and model.counters["stalls"] == 2
+    model.drain()
+    assert not model._map_stalled()
+    assert model.counters["cache_overruns"] == 0
+    assert model.programmed[K_PAD] > 0
+    model.check()
+
+
 def test_miss_on_a_segment_in_writeback_fills_by_slot_read_without_a_pad():
     model = DriveModel()
     model.drain()
