@@ -46,6 +46,11 @@ WRITE_TARGET_WARMUP = 25_000
 WRITE_TARGET_SETTLE = 200
 WRITE_TARGET_WINDOW = 2_000
 
+# The prediction takes longer windows than the test, because the write amplification of a
+# 2,000-unit window alone moves by about 3% (one standard deviation) from one to the next
+WRITE_TARGET_MODEL_WINDOW = 16_000
+WRITE_TARGET_MODEL_UNSCALED = 8_000
+
 
 @dataclass
 class Settings:
@@ -1245,7 +1250,7 @@ def erase_factor_for(geometry):
     return geometry.pages / FULL_PAGES
 
 
-def predict_write_target(seed=1, steady_units=WRITE_TARGET_WINDOW,
+def predict_write_target(seed=1, steady_units=WRITE_TARGET_MODEL_WINDOW,
                          warmup_units=WRITE_TARGET_WARMUP, scale=WRITE_TARGET_SCALE,
                          settle_units=WRITE_TARGET_SETTLE, settings=None,
                          geometry=TEST_GEOMETRY, log=None, erase_factor=None,
@@ -1467,7 +1472,7 @@ def main(argv=None):
                         help="random writes before the window, in drive fills (--ratio)")
     parser.add_argument("--window-writes", type=float, default=1.0,
                         help="random writes in the window, in drive fills (--ratio)")
-    parser.add_argument("--steady", type=int, default=WRITE_TARGET_WINDOW,
+    parser.add_argument("--steady", type=int, default=WRITE_TARGET_MODEL_WINDOW,
                         help="measured random 4 KiB writes after the warm-up")
     parser.add_argument("--warmup", type=int, default=WRITE_TARGET_WARMUP,
                         help="random 4 KiB writes at zero latency after the fills")
