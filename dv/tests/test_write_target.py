@@ -5,7 +5,8 @@ import time
 import cocotb
 
 from model.cfl_model import REG_GC_RESERVE, read_write_registers
-from model.drive_model import (WRITE_TARGET_SCALE, WRITE_TARGET_SETTLE, WRITE_TARGET_WARMUP,
+from model.drive_model import (WRITE_TARGET_MODEL_UNSCALED, WRITE_TARGET_MODEL_WINDOW,
+                               WRITE_TARGET_SCALE, WRITE_TARGET_SETTLE, WRITE_TARGET_WARMUP,
                                WRITE_TARGET_WINDOW, ModelStall, Settings, erase_factor_for,
                                format_result, predict_write_target, write_target_workload)
 from model.encodings import HOP_WRITE
@@ -129,10 +130,11 @@ def compare(env, label, measured, predicted):
 
 def predict(env, seed, erase_factor, label):
     try:
-        predicted = predict_write_target(seed=seed, steady_units=WINDOW, warmup_units=WARMUP,
-                                         settle_units=SETTLE, scale=SCALE, settings=Settings(),
+        predicted = predict_write_target(seed=seed, steady_units=WRITE_TARGET_MODEL_WINDOW,
+                                         warmup_units=WARMUP, settle_units=SETTLE,
+                                         scale=SCALE, settings=Settings(),
                                          erase_factor=erase_factor,
-                                         unscaled_units=UNSCALED_WINDOW)
+                                         unscaled_units=WRITE_TARGET_MODEL_UNSCALED)
     except ModelStall as stall:
         env.log.error("model, %s: no steady state: %s", label, stall)
         return None
