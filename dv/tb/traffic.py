@@ -94,13 +94,17 @@ class ReserveWatch:
     time at or below GC_RESERVE, where the host stream may not take a superblock.
     """
 
-    def __init__(self, env, reserve, limit, period=1_000):
+    def __init__(self, env, reserve, limit, period=1_000, stop_at_first=True):
         self.env = env
         self.reserve = reserve
         self.limit = limit
         self.period = period
+        self.stop_at_first = stop_at_first
+        self.violations = []
         self.issued = 0
         self.last_program = env.cycle
+        self.host_groups = {}
+        self.host_sb = None
         self.low = None
         self.samples = 0
         self.at_reserve = []
@@ -115,6 +119,13 @@ class ReserveWatch:
         if host:
             self.issued += host
             self.last_program = self.env.cycle
+            self.host_sb = op.beats[0].sb
+            self.host_groups[self.host_sb] = self.host_groups.get(self.host_sb, 0) + 1
+
+    def host_sb_full(self):
+        """The latest host superblock has had a program issued for every die group."""
+        geometry = self.env.geometry
+        return self.host_groups.get(self.host_sb, 0) >= geometry.dies * geometry.pages
 
     async def _run(self):
         env = self.env
@@ -129,10 +140,17 @@ class ReserveWatch:
             if free <= self.reserve:
                 self.at_reserve.append(env.cycle)
                 if waiting:
-                    env.fail(f"host stream waits for a free superblock: "
-                             f"{accepted - self.issued} accepted host units in "
-                             f"no program, none issued for {env.cycle - self.last_program} "
-                             f"cycles, POOL {free} at or below the reserve of {self.reserve}")
+                    message = (f"host stream waits for a free superblock: "
+                               f"{accepted - self.issued} accepted host units in "
+                               f"no program, none issued for {env.cycle - self.last_program} "
+                               f"cycles, POOL {free} at or below the reserve of "
+                               f"{self.reserve}, latest host superblock "
+                               f"{'full' if self.host_sb_full() else 'not full'}")
+                    if self.stop_at_first:
+                        env.fail(message)
+                    if not self.violations:
+                        env.log.error("cycle %d: %s", env.cycle, message)
+                    self.violations.append((env.cycle, self.host_sb_full()))
             await Timer(self.period * 2778, unit="ps")
 
     def stop(self):
