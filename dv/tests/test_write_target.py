@@ -163,8 +163,11 @@ async def write_target(dut):
         if predicted is None:
             problems.append("the model reaches no steady state")
 
-        # Fills and warm-up at zero latency, with the reserve watched throughout
-        watch = ReserveWatch(env, reserve, limit=20_000)
+        # Watch the reserve throughout, and judge it at the end so that a failure still
+        # leaves the window figures
+        watch = ReserveWatch(env, reserve, limit=20_000, stop_at_first=False)
+
+        # Fills and warm-up at zero latency
         workload = write_target_workload(geometry, seed)
         _, carry = await write_units(env, workload, phase=0)
         await env.drain()
@@ -192,6 +195,12 @@ async def write_target(dut):
         watch.stop()
         env.log.info("POOL sampled %d times, lowest %s, %d samples at or below the reserve "
                      "of %d", watch.samples, watch.low, len(watch.at_reserve), reserve)
+        if watch.violations:
+            full = sum(1 for _, sb_full in watch.violations if sb_full)
+            problems.append(f"host stream waited at or below the reserve in "
+                            f"{len(watch.violations)} POOL samples from cycle "
+                            f"{watch.violations[0][0]}, {full} of them with its latest "
+                            f"superblock full")
 
         # Back to zero latency for the final read-back and the count check
         env.nand.timing = Timing()
