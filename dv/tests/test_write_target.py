@@ -4,7 +4,7 @@ import time
 
 import cocotb
 
-from model.cfl_model import REG_GC_RESERVE, read_write_registers
+from model.cfl_model import COUNTERS, REG_GC_RESERVE, read_write_registers
 from model.drive_model import (WRITE_TARGET_MODEL_UNSCALED, WRITE_TARGET_MODEL_WINDOW,
                                WRITE_TARGET_SCALE, WRITE_TARGET_SETTLE, WRITE_TARGET_WARMUP,
                                WRITE_TARGET_WINDOW, ModelStall, Settings, erase_factor_for,
@@ -49,17 +49,21 @@ def window_figures(env, start, end):
             "host_per_cycle": host / cycles, "die_split": split}
 
 
-def report_progress(env, written):
+async def report_progress(env, written):
     counts = env.nand.counts
+    victims, moved, cas_fails = [await env.read_counter(COUNTERS.index(name)) for name in
+                                 ("GC_VICTIMS", "GC_RELOCATIONS", "GC_CAS_FAILS")]
+    free, _ = await env.read_pool()
     env.log.info("cycle %d: %d units written in this part, %d relocated so far",
                  env.cycle, written, counts["gc"])
     env.log.info("cycle %d: totals: programmed host %d, gc %d, map %d, summary %d, pad %d; "
                  "map reads %d, slot reads %d, writebacks %d, summary reads %d, gc reads %d, "
-                 "erases %d; write buffer %d", env.cycle, counts["host"], counts["gc"],
-                 counts["map"], counts["summary"], counts["pad"], counts["map_reads"],
-                 counts["slot_reads"], env.writeback_frames, counts["summary_reads"],
-                 counts["gc_reads"], counts["erases"],
-                 env.model.counters["HOST_WRITE_UNITS"] - counts["host"])
+                 "erases %d; write buffer %d; GC_VICTIMS %d, GC_RELOCATIONS %d, "
+                 "GC_CAS_FAILS %d, POOL %d", env.cycle, counts["host"], counts["gc"], counts["map"],
+                 counts["summary"], counts["pad"], counts["map_reads"], counts["slot_reads"],
+                 env.writeback_frames, counts["summary_reads"], counts["gc_reads"],
+                 counts["erases"], env.model.counters["HOST_WRITE_UNITS"] - counts["host"],
+                 victims, moved, cas_fails, free)
 
 
 async def write_units(env, workload, units=None, phase=None, report_every=4_000):
@@ -74,7 +78,7 @@ async def write_units(env, workload, units=None, phase=None, report_every=4_000)
         written += item[1]
         if written >= next_report:
             next_report += report_every
-            report_progress(env, written)
+            await report_progress(env, written)
     return written, None
 
 
