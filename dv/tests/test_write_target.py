@@ -59,8 +59,9 @@ async def report_progress(env, written):
     env.log.info("cycle %d: totals: programmed host %d, gc %d, map %d, summary %d, pad %d; "
                  "map reads %d, slot reads %d, writebacks %d, summary reads %d, gc reads %d, "
                  "erases %d; write buffer %d; GC_VICTIMS %d, GC_RELOCATIONS %d, "
-                 "GC_CAS_FAILS %d, POOL %d", env.cycle, counts["host"], counts["gc"], counts["map"],
-                 counts["summary"], counts["pad"], counts["map_reads"], counts["slot_reads"],
+                 "GC_CAS_FAILS %d, POOL %d", env.cycle, counts["host"], counts["gc"],
+                 counts["map"], counts["summary"], counts["pad"], counts["map_reads"],
+                 counts["slot_reads"],
                  env.writeback_frames, counts["summary_reads"], counts["gc_reads"],
                  counts["erases"], env.model.counters["HOST_WRITE_UNITS"] - counts["host"],
                  victims, moved, cas_fails, free)
