@@ -161,6 +161,7 @@ class SummaryGroup:
         self.committed = False
         self.order = []
         self.live = []
+        self.commits = None
 
 
 class Victim:
@@ -610,6 +611,10 @@ class DriveModel:
         elif kind == K_MAP and extra.forced:
             self._force_placed()
 
+        # A page placed while the table is full is padded like those placed before
+        if kind == K_MAP and self._map_stalled():
+            self._pad(extra.group, "writeback table full")
+
     def _retry_placement(self):
         for stream in TAKE_ORDER[:-1]:
             self._drain_backlog(stream)
@@ -1057,25 +1062,29 @@ class DriveModel:
         group.unprogrammed -= 1
 
     def _commit_group(self, group):
-        """Issue a group's relocation CASes in the reverse of its segment-linked order."""
-        seg_entries = self.geometry.seg_entries
-        by_segment = {}
-        for lba, old, new in group.relocations:
-            by_segment.setdefault(lba // seg_entries, []).append((lba, old, new))
+        """Issue a group's relocation CASes in the reverse of its segment-linked order,
+        stopping at a map pipeline stall and going on from there once it ends."""
+        if group.commits is None:
+            seg_entries = self.geometry.seg_entries
+            by_segment = {}
+            for lba, old, new in group.relocations:
+                by_segment.setdefault(lba // seg_entries, []).append((lba, old, new))
+            group.commits = deque((segment, relocation) for segment in reversed(group.order)
+                                  for relocation in by_segment.get(segment, ()))
         self.gc_references = True
-        for segment in reversed(group.order):
-            for lba, old, new in by_segment.get(segment, ()):
-                if self.l2p[lba] == old:
-                    self.l2p[lba] = new
-                    self.valid[old // self.units_per_sb] -= 1
-                    self.valid[new // self.units_per_sb] += 1
-                    self.counters["relocations"] += 1
-                    self._reference(segment, dirty=True)
-                else:
-                    self.counters["cas_fails"] += 1
-                    self._reference(segment, dirty=False)
+        while group.commits and not self._map_stalled():
+            segment, (lba, old, new) = group.commits.popleft()
+            if self.l2p[lba] == old:
+                self.l2p[lba] = new
+                self.valid[old // self.units_per_sb] -= 1
+                self.valid[new // self.units_per_sb] += 1
+                self.counters["relocations"] += 1
+                self._reference(segment, dirty=True)
+            else:
+                self.counters["cas_fails"] += 1
+                self._reference(segment, dirty=False)
         self.gc_references = False
-        group.committed = True
+        group.committed = not group.commits
 
     def _advance_victim(self):
         """Commit finished groups, read the next summary, pad what the victim waits on and
