@@ -739,10 +739,9 @@ class DriveModel:
                     break
             else:
                 # The map pipeline would stall here until a writeback is done. A stall
-                # on a full table stops later requests first, so this is left for the
-                # request that caused it and a group commit already under way. The
-                # model lets the cache run over by a slot for them, counts it and
-                # evicts the extra slot once a writeback is done.
+                # on a full table stops later requests first, so only the request that
+                # caused it gets here. The model lets the cache run over by a slot for
+                # it, counts it and evicts the extra slot once a writeback is done.
                 if size < self.settings.cache_slots:
                     self.counters["cache_overruns"] += 1
                 return
