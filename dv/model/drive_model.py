@@ -39,6 +39,18 @@ RUNAWAY_UNITS = 50_000
 RUNAWAY_WA = 20
 RATIO_RUNAWAY_WA = 200
 
+# Write-target test, in host units after the two fills: random writes at zero latency, then
+# with every flash time scaled by WRITE_TARGET_SCALE a settling part and the window
+WRITE_TARGET_SCALE = 1 / 250
+WRITE_TARGET_WARMUP = 25_000
+WRITE_TARGET_SETTLE = 200
+WRITE_TARGET_WINDOW = 2_000
+
+# The prediction takes longer windows than the test, because the write amplification of a
+# 2,000-unit window alone moves by about 3% (one standard deviation) from one to the next
+WRITE_TARGET_MODEL_WINDOW = 16_000
+WRITE_TARGET_MODEL_UNSCALED = 8_000
+
 
 @dataclass
 class Settings:
@@ -149,6 +161,7 @@ class SummaryGroup:
         self.committed = False
         self.order = []
         self.live = []
+        self.commits = None
 
 
 class Victim:
@@ -239,6 +252,7 @@ class DriveModel:
         self.writebacks = {}
         self.deferred_writebacks = deque()
         self.deferred = {}
+        self.stalled_commits = deque()
         self.gc_references = False
 
         # GC
@@ -272,7 +286,7 @@ class DriveModel:
                          "gc_writebacks": 0, "erases": 0, "pad_requests": 0,
                          "cache_misses": 0, "cache_refs": 0, "summary_reads": 0,
                          "gc_reads": 0, "host_sb_waits": 0, "released_units": 0,
-                         "gc_written_units": 0, "cache_overruns": 0}
+                         "gc_written_units": 0, "cache_overruns": 0, "stalls": 0}
         self.pool_low = len(self.pool)
         self.pool_samples = []
         self.runaway = RUNAWAY_WA
@@ -377,7 +391,7 @@ class DriveModel:
         while accepted < settings.host_units_per_cycle:
             if self.host_written >= self.host_limit:
                 return
-            if self.head - self.tail >= settings.write_buffer:
+            if self.head - self.tail >= settings.write_buffer or self._map_stalled():
                 self.host_blocked = True
                 return
             lba = self._next_unit()
@@ -409,7 +423,7 @@ class DriveModel:
         size = self.settings.write_buffer
         while self.tail < self.head and self.entry_freed[self.tail % size]:
             self.tail += 1
-        if self.host_blocked and self.head - self.tail < size:
+        if self.host_blocked and self.head - self.tail < size and not self._map_stalled():
             self.host_blocked = False
             self._host_wake()
 
@@ -597,6 +611,10 @@ class DriveModel:
         elif kind == K_MAP and extra.forced:
             self._force_placed()
 
+        # A page placed while the table is full is padded like those placed before
+        if kind == K_MAP and self._map_stalled():
+            self._pad(extra.group, "writeback table full")
+
     def _retry_placement(self):
         for stream in TAKE_ORDER[:-1]:
             self._drain_backlog(stream)
@@ -673,7 +691,10 @@ class DriveModel:
         for kind, key, extra, location in group.units:
             self.programmed[kind] += 1
             if kind == K_HOST:
-                self._commit_cas(key, extra, location)
+                if self._map_stalled():
+                    self.stalled_commits.append((key, extra, location))
+                else:
+                    self._commit_cas(key, extra, location)
             elif kind == K_RELOC:
                 self._relocation_programmed(key, extra, location)
             elif kind == K_MAP and extra not in seen:
@@ -717,9 +738,10 @@ class DriveModel:
                 if writeback is None or not (dirty or writeback.forced):
                     break
             else:
-                # The map pipeline would stall here until a writeback is done. The model
-                # lets the cache run over by a slot instead, counts it and evicts the
-                # extra slot once a writeback is done.
+                # The map pipeline would stall here until a writeback is done. A stall
+                # on a full table stops later requests first, so only the request that
+                # caused it gets here. The model lets the cache run over by a slot for
+                # it, counts it and evicts the extra slot once a writeback is done.
                 if size < self.settings.cache_slots:
                     self.counters["cache_overruns"] += 1
                 return
@@ -771,7 +793,8 @@ class DriveModel:
         """Stream out a segment and place it, or hold it while the table is full.
 
         The map pipeline stalls while the table is full, so the model places the page
-        once an entry frees and pads each placed writeback's die group only once.
+        once an entry frees and pads each placed writeback's die group only once. Host
+        units, host commits and GC checks and commits wait until no page is held.
         """
         self.counters["writebacks"] += 1
         if self.gc_references and not forced:
@@ -783,11 +806,29 @@ class DriveModel:
         if len(self.writebacks) >= self.settings.writeback_entries:
             for other in list(self.writebacks.values()):
                 self._pad(other.group, "writeback table full")
+            if not self.deferred_writebacks:
+                self.counters["stalls"] += 1
             self.deferred_writebacks.append(writeback)
             self.deferred[segment] = writeback
             return
         self.writebacks[segment] = writeback
         self._place_or_backlog(MAP, K_MAP, segment, writeback)
+
+    def _map_stalled(self):
+        """A dirty victim waits for a writeback table entry, so the map pipeline stalls
+        and no later request reaches the cache until a writeback is done."""
+        return bool(self.deferred_writebacks)
+
+    def _end_stall(self):
+        """Let the requests that waited behind the stall go, in the order they came."""
+        while self.stalled_commits and not self._map_stalled():
+            self._commit_cas(*self.stalled_commits.popleft())
+        if self._map_stalled():
+            return
+        self._advance_victim()
+        if self.host_blocked and self.head - self.tail < self.settings.write_buffer:
+            self.host_blocked = False
+            self._host_wake()
 
     def _writeback_done(self, writeback, location):
         segment = writeback.segment
@@ -807,6 +848,8 @@ class DriveModel:
             del self.deferred[waiting.segment]
             self.writebacks[waiting.segment] = waiting
             self._place_or_backlog(MAP, K_MAP, waiting.segment, waiting)
+        if not self._map_stalled():
+            self._end_stall()
 
     def _map_read(self, location):
         self.counters["map_reads"] += 1
@@ -934,7 +977,7 @@ class DriveModel:
         base = victim.sb * self.units_per_sb
         checks = victim.checks
         self.gc_references = True
-        while checks:
+        while checks and not self._map_stalled():
             segment, offset = checks[0]
             kind, key = self.contents[victim.sb][offset]
             if kind == K_MAP:
@@ -1018,25 +1061,29 @@ class DriveModel:
         group.unprogrammed -= 1
 
     def _commit_group(self, group):
-        """Issue a group's relocation CASes in the reverse of its segment-linked order."""
-        seg_entries = self.geometry.seg_entries
-        by_segment = {}
-        for lba, old, new in group.relocations:
-            by_segment.setdefault(lba // seg_entries, []).append((lba, old, new))
+        """Issue a group's relocation CASes in the reverse of its segment-linked order,
+        stopping at a map pipeline stall and going on from there once it ends."""
+        if group.commits is None:
+            seg_entries = self.geometry.seg_entries
+            by_segment = {}
+            for lba, old, new in group.relocations:
+                by_segment.setdefault(lba // seg_entries, []).append((lba, old, new))
+            group.commits = deque((segment, relocation) for segment in reversed(group.order)
+                                  for relocation in by_segment.get(segment, ()))
         self.gc_references = True
-        for segment in reversed(group.order):
-            for lba, old, new in by_segment.get(segment, ()):
-                if self.l2p[lba] == old:
-                    self.l2p[lba] = new
-                    self.valid[old // self.units_per_sb] -= 1
-                    self.valid[new // self.units_per_sb] += 1
-                    self.counters["relocations"] += 1
-                    self._reference(segment, dirty=True)
-                else:
-                    self.counters["cas_fails"] += 1
-                    self._reference(segment, dirty=False)
+        while group.commits and not self._map_stalled():
+            segment, (lba, old, new) = group.commits.popleft()
+            if self.l2p[lba] == old:
+                self.l2p[lba] = new
+                self.valid[old // self.units_per_sb] -= 1
+                self.valid[new // self.units_per_sb] += 1
+                self.counters["relocations"] += 1
+                self._reference(segment, dirty=True)
+            else:
+                self.counters["cas_fails"] += 1
+                self._reference(segment, dirty=False)
         self.gc_references = False
-        group.committed = True
+        group.committed = not group.commits
 
     def _advance_victim(self):
         """Commit finished groups, read the next summary, pad what the victim waits on and
@@ -1044,11 +1091,14 @@ class DriveModel:
         victim = self.victim
         if victim is None:
             return
-        if victim.checking is not None and not victim.paused and self._force_room(victim):
+        stalled = self._map_stalled()
+        if victim.checking is not None and not victim.paused and self._force_room(victim) \
+                and not stalled:
             self._run_checks(victim)
             return
         for group in victim.groups[:victim.next_group]:
-            if group.checked and not group.committed and group.unprogrammed == 0:
+            if group.checked and not group.committed and group.unprogrammed == 0 and \
+                    not self._map_stalled():
                 self._commit_group(group)
         self._next_summary()
 
@@ -1208,26 +1258,42 @@ def erase_factor_for(geometry):
     return geometry.pages / FULL_PAGES
 
 
-def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale=1 / 1000,
-                         settle_units=500, settings=None, geometry=TEST_GEOMETRY, log=None,
-                         erase_factor=None):
+def predict_write_target(seed=1, steady_units=WRITE_TARGET_MODEL_WINDOW,
+                         warmup_units=WRITE_TARGET_WARMUP, scale=WRITE_TARGET_SCALE,
+                         settle_units=WRITE_TARGET_SETTLE, settings=None,
+                         geometry=TEST_GEOMETRY, log=None, erase_factor=None,
+                         progress_every=None, unscaled_units=None):
     """Run the write-target workload and return the measured window's figures.
 
     Both fills and warmup_units random writes run at zero latency. Then the flash times
     take scale, erases also erase_factor, settle_units more writes let the queues fill,
-    and the window follows.
+    and the window follows. With unscaled_units, a second window of that many host units
+    follows with the datasheet erase time, after settle_units more. With progress_every
+    and log, the fills and the warm-up log their totals every progress_every host units,
+    in the terms of the test's own lines.
     """
     if erase_factor is None:
         erase_factor = erase_factor_for(geometry)
     model = DriveModel(geometry, settings, scale=0.0)
     workload = write_target_workload(geometry, seed)
     started = time.time()
+    step = progress_every if log and progress_every else 10 ** 9
     for phase in (1, 2):
-        model.run(workload, 10 ** 9, stop_phase=phase)
+        first = model.host_written
+        while True:
+            model.run(workload, step, stop_phase=phase)
+            if step < 10 ** 9:
+                log(progress_line(model, model.host_written - first))
+            if model._phase_ended():
+                break
         if log:
             log(f"fill {phase} done: {model.host_written} host units, "
                 f"{model.counters['victims']} victims, pool {len(model.pool)}")
-    model.run(workload, warmup_units)
+    first = model.host_written
+    while model.host_written - first < warmup_units:
+        model.run(workload, min(step, warmup_units - (model.host_written - first)))
+        if step < 10 ** 9:
+            log(progress_line(model, model.host_written - first))
     if log:
         log(f"warm-up done: {model.host_written} host units, "
             f"{model.counters['victims']} victims, pool {len(model.pool)}")
@@ -1238,8 +1304,32 @@ def predict_write_target(seed=1, steady_units=20_000, warmup_units=30_000, scale
     model.check()
     result = model.window()
     result["bandwidth"] = model.program_bandwidth()
+
+    # A second window with the datasheet erase time follows the first, as in the test
+    if unscaled_units:
+        model.set_scale(scale, 1.0)
+        model.run(workload, settle_units)
+        model.start_window()
+        model.run(workload, unscaled_units)
+        model.check()
+        result["unscaled"] = model.window()
+        result["unscaled"]["bandwidth"] = model.program_bandwidth()
     result["run_seconds"] = time.time() - started
     return result
+
+
+def progress_line(model, written):
+    """Totals so far, named as in the write-target test's progress lines."""
+    programmed = dict(zip(KIND_NAMES, model.programmed))
+    counters = model.counters
+    return (f"{written} units written in this part: programmed host {programmed['host']}, "
+            f"gc {programmed['gc']}, map {programmed['map']}, summary "
+            f"{programmed['summary']}, pad {programmed['pad']}; map reads "
+            f"{counters['map_reads']}, slot reads {counters['slot_reads']}, writebacks "
+            f"{counters['writebacks']}, summary reads {counters['summary_reads']}, gc reads "
+            f"{counters['gc_reads']}, erases {counters['erases']}; victims "
+            f"{counters['victims']}, pool {len(model.pool)}, write buffer "
+            f"{model.head - model.tail}")
 
 
 # Full-size figures the ratio geometry keeps
@@ -1384,19 +1474,22 @@ def main(argv=None):
                                                  "at a geometry with the product's ratios.")
     parser.add_argument("--ratio", action="store_true",
                         help="run the geometry with the product's map ratios")
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seed", type=int, default=1,
+                        help="workload seed, which the write-target test logs as its seed")
     parser.add_argument("--drive-writes", type=float, default=3.0,
                         help="random writes before the window, in drive fills (--ratio)")
     parser.add_argument("--window-writes", type=float, default=1.0,
                         help="random writes in the window, in drive fills (--ratio)")
-    parser.add_argument("--steady", type=int, default=20_000,
+    parser.add_argument("--steady", type=int, default=WRITE_TARGET_MODEL_WINDOW,
                         help="measured random 4 KiB writes after the warm-up")
-    parser.add_argument("--warmup", type=int, default=30_000,
+    parser.add_argument("--warmup", type=int, default=WRITE_TARGET_WARMUP,
                         help="random 4 KiB writes at zero latency after the fills")
-    parser.add_argument("--settle", type=int, default=500,
+    parser.add_argument("--settle", type=int, default=WRITE_TARGET_SETTLE,
                         help="random 4 KiB writes with timing on before the window")
-    parser.add_argument("--scale", type=float, default=1 / 1000,
+    parser.add_argument("--scale", type=float, default=WRITE_TARGET_SCALE,
                         help="common factor on every flash time in the measured phase")
+    parser.add_argument("--progress", type=int, default=None,
+                        help="log totals every this many host units of the fills and warm-up")
     parser.add_argument("--segment-order", choices=["ascending", "first_seen"],
                         default="ascending")
     args = parser.parse_args(argv)
@@ -1409,7 +1502,8 @@ def main(argv=None):
             return 0
         result = predict_write_target(args.seed, args.steady, args.warmup, args.scale,
                                       args.settle, settings,
-                                      log=lambda text: print(text, flush=True))
+                                      log=lambda text: print(text, flush=True),
+                                      progress_every=args.progress)
     except ModelStall as stall:
         print(f"no steady state: {stall}")
         return 1

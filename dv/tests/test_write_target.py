@@ -4,9 +4,11 @@ import time
 
 import cocotb
 
-from model.cfl_model import REG_GC_RESERVE, read_write_registers
-from model.drive_model import (ModelStall, Settings, erase_factor_for, format_result,
-                               predict_write_target, write_target_workload)
+from model.cfl_model import COUNTERS, REG_GC_RESERVE, read_write_registers
+from model.drive_model import (WRITE_TARGET_MODEL_UNSCALED, WRITE_TARGET_MODEL_WINDOW,
+                               WRITE_TARGET_SCALE, WRITE_TARGET_SETTLE, WRITE_TARGET_WARMUP,
+                               WRITE_TARGET_WINDOW, ModelStall, Settings, erase_factor_for,
+                               format_result, predict_write_target, write_target_workload)
 from model.encodings import HOP_WRITE
 from model.nand_model import PROGRAM_CYCLES, TRANSFER_CYCLES_PER_PLANE, Timing
 from tb.env import CflEnv
@@ -17,12 +19,12 @@ from tb.traffic import ReserveWatch, test_seed, timeout_ns
 # and the block erase time also by pages per block over 1,152. At this scale a program
 # still takes longer than the metadata streams need for the map traffic of its units, so
 # the window measures the flash and not the streams.
-SCALE = 1 / 250
-WARMUP = 25_000
-SETTLE = 200
-WINDOW = 2_000
+SCALE = WRITE_TARGET_SCALE
+WARMUP = WRITE_TARGET_WARMUP
+SETTLE = WRITE_TARGET_SETTLE
+WINDOW = WRITE_TARGET_WINDOW
 UNSCALED_WINDOW = 1_000
-MAX_CYCLES = 16_000_000
+MAX_CYCLES = 24_000_000
 THROUGHPUT_SHARE = 0.95
 WA_TOLERANCE = 0.03
 KINDS = ("host", "gc", "map", "summary", "pad")
@@ -47,6 +49,24 @@ def window_figures(env, start, end):
             "host_per_cycle": host / cycles, "die_split": split}
 
 
+async def report_progress(env, written):
+    counts = env.nand.counts
+    victims, moved, cas_fails = [await env.read_counter(COUNTERS.index(name)) for name in
+                                 ("GC_VICTIMS", "GC_RELOCATIONS", "GC_CAS_FAILS")]
+    free, _ = await env.read_pool()
+    env.log.info("cycle %d: %d units written in this part, %d relocated so far",
+                 env.cycle, written, counts["gc"])
+    env.log.info("cycle %d: totals: programmed host %d, gc %d, map %d, summary %d, pad %d; "
+                 "map reads %d, slot reads %d, writebacks %d, summary reads %d, gc reads %d, "
+                 "erases %d; write buffer %d; GC_VICTIMS %d, GC_RELOCATIONS %d, "
+                 "GC_CAS_FAILS %d, POOL %d", env.cycle, counts["host"], counts["gc"],
+                 counts["map"], counts["summary"], counts["pad"], counts["map_reads"],
+                 counts["slot_reads"],
+                 env.writeback_frames, counts["summary_reads"], counts["gc_reads"],
+                 counts["erases"], env.model.counters["HOST_WRITE_UNITS"] - counts["host"],
+                 victims, moved, cas_fails, free)
+
+
 async def write_units(env, workload, units=None, phase=None, report_every=4_000):
     """Submit writes from the workload, keeping every tag busy, for units or a whole phase."""
     written = 0
@@ -59,8 +79,7 @@ async def write_units(env, workload, units=None, phase=None, report_every=4_000)
         written += item[1]
         if written >= next_report:
             next_report += report_every
-            env.log.info("cycle %d: %d units written in this part, %d relocated so far",
-                         env.cycle, written, env.nand.counts["gc"])
+            await report_progress(env, written)
     return written, None
 
 
@@ -114,15 +133,19 @@ def compare(env, label, measured, predicted):
     return problems
 
 
-def predict(env, seed, units, erase_factor, label):
+def predict(env, seed, erase_factor, label):
     try:
-        predicted = predict_write_target(seed=seed, steady_units=units, warmup_units=WARMUP,
-                                         settle_units=SETTLE, scale=SCALE, settings=Settings(),
-                                         erase_factor=erase_factor)
+        predicted = predict_write_target(seed=seed, steady_units=WRITE_TARGET_MODEL_WINDOW,
+                                         warmup_units=WARMUP, settle_units=SETTLE,
+                                         scale=SCALE, settings=Settings(),
+                                         erase_factor=erase_factor,
+                                         unscaled_units=WRITE_TARGET_MODEL_UNSCALED)
     except ModelStall as stall:
         env.log.error("model, %s: no steady state: %s", label, stall)
         return None
     env.log.info("model prediction, %s:\n%s", label, format_result(predicted))
+    env.log.info("model prediction, unscaled tBERS, after that window:\n%s",
+                 format_result(predicted["unscaled"]))
     return predicted
 
 
@@ -140,13 +163,16 @@ async def write_target(dut):
     watch = None
     try:
         problems = []
-        predicted = predict(env, seed, WINDOW, scaled.erase_factor,
+        predicted = predict(env, seed, scaled.erase_factor,
                             f"tBERS scaled by {geometry.pages}/1152")
         if predicted is None:
             problems.append("the model reaches no steady state")
 
-        # Fills and warm-up at zero latency, with the reserve watched throughout
-        watch = ReserveWatch(env, reserve, limit=20_000)
+        # Watch the reserve throughout, and judge it at the end so that a failure still
+        # leaves the window figures
+        watch = ReserveWatch(env, reserve, limit=20_000, stop_at_first=False)
+
+        # Fills and warm-up at zero latency
         workload = write_target_workload(geometry, seed)
         _, carry = await write_units(env, workload, phase=0)
         await env.drain()
@@ -170,10 +196,16 @@ async def write_target(dut):
         # Window with the datasheet erase time, reported only
         measured = await measure(env, workload, unscaled, UNSCALED_WINDOW, "unscaled tBERS")
         compare(env, "unscaled tBERS (for information, not a target)", measured,
-                predict(env, seed, UNSCALED_WINDOW, 1.0, "unscaled tBERS"))
+                predicted["unscaled"] if predicted is not None else None)
         watch.stop()
         env.log.info("POOL sampled %d times, lowest %s, %d samples at or below the reserve "
                      "of %d", watch.samples, watch.low, len(watch.at_reserve), reserve)
+        if watch.violations:
+            full = sum(1 for _, sb_full in watch.violations if sb_full)
+            problems.append(f"host stream waited at or below the reserve in "
+                            f"{len(watch.violations)} POOL samples from cycle "
+                            f"{watch.violations[0][0]}, {full} of them with its latest "
+                            f"superblock full")
 
         # Back to zero latency for the final read-back and the count check
         env.nand.timing = Timing()
