@@ -220,24 +220,11 @@ module cfl_map
   logic        [     MSHR_W-1:0]             clear_mshr;
   logic        [      MSHRS-1:0]             complete;
   logic        [      MSHRS-1:0][SLOT_W-1:0] mshr_slot;
-  logic                                      fw_valid;
-  logic        [     SLOT_W-1:0]             fw_slot;
-  logic        [     WORD_W-1:0]             fw_word;
-  logic        [     BANK_W-1:0]             fw_data;
-  logic        [      MSHRS-1:0]             clr_active;
   logic        [      MSHRS-1:0]             clr_lost;
-  logic        [      MSHRS-1:0][WORD_W-1:0] clr_word;
 
-  // Banks
-  logic                                      b_read;
-  logic        [     SLOT_W-1:0]             b_read_slot;
-  logic        [     WORD_W-1:0]             b_read_word;
+  // Store
   logic                                      d_write;
   logic        [     SLOT_W-1:0]             d_slot;
-  logic        [     WORD_W-1:0]             d_word;
-  logic        [     BANK_W-1:0]             d_data;
-  logic        [     SLOT_W-1:0]             c_slot;
-  logic        [     BANK_W-1:0]             c_rdata;
   logic                                      st_want;
   logic                                      st_read;
   logic        [     SLOT_W-1:0]             st_slot;
@@ -496,92 +483,25 @@ module cfl_map
       .i_dv_accept      (dv_accept)
   );
 
-  cfl_map_fill #(
+  cfl_map_store #(
       .SEG_ENTRIES(SEG_ENTRIES)
-  ) u_fill (
+  ) u_store (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (sweep_done),
       .i_flash_live    (i_flash_live),
-      .i_min_tvalid    (i_min_tvalid),
-      .o_min_tready    (o_min_tready),
-      .i_min_tdata     (i_min_tdata),
-      .i_min_tlast     (i_min_tlast),
-      .i_min_tid       (i_min_tid),
-      .o_gsum_valid    (o_gsum_valid),
-      .i_gsum_ready    (i_gsum_ready),
-      .o_gsum_data     (o_gsum_data),
-      .o_gsum_last     (o_gsum_last),
-      .o_gsum_mslot    (o_gsum_mslot),
-      .i_arm_valid     (arm_valid),
-      .i_arm_mshr      (arm_mshr),
-      .i_clear_valid   (clear_valid),
-      .i_clear_mshr    (clear_mshr),
-      .i_mrd_done_valid(i_mrd_done_valid),
-      .i_mrd_done      (i_mrd_done),
-      .i_mshr_slot     (mshr_slot),
-      .o_complete      (complete),
-      .o_fw_valid      (fw_valid),
-      .o_fw_slot       (fw_slot),
-      .o_fw_word       (fw_word),
-      .o_fw_data       (fw_data),
-      .o_clr_active    (clr_active),
-      .o_clr_lost      (clr_lost),
-      .o_clr_word      (clr_word),
-      .o_map_loss      (o_map_loss),
-      .i_clear_map_loss(i_clear_map_loss),
-      .o_drop          (o_evt_stale_beat)
-  );
-
-  cfl_map_banks #(
-      .SEG_ENTRIES(SEG_ENTRIES)
-  ) u_banks (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_b_read    (b_read),
-      .i_b_slot    (b_read_slot),
-      .i_b_word    (b_read_word),
-      .i_d_write   (d_write),
-      .i_d_slot    (d_slot),
-      .i_d_word    (d_word),
-      .i_d_data    (d_data),
-      .i_c_slot    (c_slot),
-      .o_c_rdata   (c_rdata),
-      .i_fw_valid  (fw_valid),
-      .i_fw_slot   (fw_slot),
-      .i_fw_word   (fw_word),
-      .i_fw_data   (fw_data),
-      .i_clr_active(clr_active),
-      .i_clr_lost  (clr_lost),
-      .i_clr_word  (clr_word),
-      .i_clr_slot  (mshr_slot),
-      .i_st_read   (st_read),
-      .i_st_slot   (st_slot),
-      .i_st_word   (st_word),
-      .o_st_rdata  (st_rdata)
-  );
-
-  cfl_map_pipe #(
-      .SEG_ENTRIES(SEG_ENTRIES)
-  ) u_pipe (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
       .i_b_load        (b_load),
       .i_b_req         (b_req),
       .i_b_slot        (b_slot),
       .o_b_ready       (b_ready),
-      .o_b_read        (b_read),
-      .o_b_slot        (b_read_slot),
-      .o_b_word        (b_read_word),
-      .i_st_want       (st_want),
-      .i_st_slot       (st_slot),
       .o_d_write       (d_write),
       .o_d_slot        (d_slot),
-      .o_d_word        (d_word),
-      .o_d_data        (d_data),
-      .o_c_slot        (c_slot),
       .o_busy_slots    (busy_slots),
-      .i_c_rdata       (c_rdata),
+      .i_st_want       (st_want),
+      .i_st_read       (st_read),
+      .i_st_slot       (st_slot),
+      .i_st_word       (st_word),
+      .o_st_rdata      (st_rdata),
       .i_epoch         (o_epoch),
       .o_join          (join_valid),
       .o_lookup_valid  (lookup_valid),
@@ -607,7 +527,29 @@ module cfl_map
       .o_vdelta        (o_vdelta),
       .i_dv_valid      (dv_valid),
       .i_dv            (dv),
-      .o_dv_accept     (dv_accept)
+      .o_dv_accept     (dv_accept),
+      .i_min_tvalid    (i_min_tvalid),
+      .o_min_tready    (o_min_tready),
+      .i_min_tdata     (i_min_tdata),
+      .i_min_tlast     (i_min_tlast),
+      .i_min_tid       (i_min_tid),
+      .o_gsum_valid    (o_gsum_valid),
+      .i_gsum_ready    (i_gsum_ready),
+      .o_gsum_data     (o_gsum_data),
+      .o_gsum_last     (o_gsum_last),
+      .o_gsum_mslot    (o_gsum_mslot),
+      .i_arm_valid     (arm_valid),
+      .i_arm_mshr      (arm_mshr),
+      .i_clear_valid   (clear_valid),
+      .i_clear_mshr    (clear_mshr),
+      .i_mrd_done_valid(i_mrd_done_valid),
+      .i_mrd_done      (i_mrd_done),
+      .i_mshr_slot     (mshr_slot),
+      .o_complete      (complete),
+      .o_clr_lost      (clr_lost),
+      .o_map_loss      (o_map_loss),
+      .i_clear_map_loss(i_clear_map_loss),
+      .o_drop          (o_evt_stale_beat)
   );
 
   cfl_map_resp u_resp (
@@ -735,9 +677,9 @@ module cfl_map
   // A victim never has a request in stages B to D
   a_victim_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim_valid |-> !(u_pipe.b_valid_r && u_pipe.b_slot_r == claim_slot) &&
-      !(u_pipe.c_valid_r && u_pipe.c_slot_r == claim_slot) &&
-      !(u_pipe.d_valid_r && u_pipe.d_slot_r == claim_slot))
+    claim_valid |-> !(u_store.u_pipe.b_valid_r && u_store.u_pipe.b_slot_r == claim_slot) &&
+      !(u_store.u_pipe.c_valid_r && u_store.u_pipe.c_slot_r == claim_slot) &&
+      !(u_store.u_pipe.d_valid_r && u_store.u_pipe.d_slot_r == claim_slot))
   else $error("cfl_map: slot %0d chosen as victim with requests in flight", claim_slot);
 `endif
 
