@@ -49,6 +49,10 @@ module cfl_hmap_mac
     word_t'('h5be0cd19)
   };
 
+  // First round constant and the sums of h + K of the key's chain
+  localparam word_t ROUND_K0 = 'h428a2f98;
+  localparam word_t KEY_CHAIN_HK = SHA_IV[WORD_W-1:0] + ROUND_K0;
+
   // Padding of the inner and outer blocks, each after one block of key
   localparam word_t PAD_WORD = 'h80000000;
   localparam int INNER_BITS = BLOCK_W + MESSAGE_W;
@@ -63,6 +67,8 @@ module cfl_hmap_mac
   localparam logic [BYTE_W-1:0] OPAD_BYTE = 'h5c;
   localparam logic [BLOCK_W-1:0] IPAD = {BLOCK_BYTES{IPAD_BYTE}};
   localparam logic [BLOCK_W-1:0] OPAD = {BLOCK_BYTES{OPAD_BYTE}};
+  localparam word_t IPAD_WORD = IPAD[WORD_W-1:0];
+  localparam word_t OPAD_WORD = OPAD[WORD_W-1:0];
 
   typedef enum logic [2:0] {
     BLOCK_NONE,
@@ -80,6 +86,9 @@ module cfl_hmap_mac
   logic   [     ID_W-1:0] id_r          [PIPES];
   logic   [ DIGEST_W-1:0] ipad_state_r;
   logic   [ DIGEST_W-1:0] opad_state_r;
+  word_t                  ipad_hk_r;
+  word_t                  opad_hk_r;
+  word_t                  key_hkw_r;
   logic                   mac_valid_r;
   logic   [     ID_W-1:0] mac_id_r;
   logic   [    MAC_W-1:0] mac_r;
@@ -89,6 +98,8 @@ module cfl_hmap_mac
   logic   [    PIPES-1:0] core_follow;
   logic   [ DIGEST_W-1:0] core_chain    [PIPES];
   logic   [  BLOCK_W-1:0] core_block    [PIPES];
+  word_t                  core_start_hkw[PIPES];
+  word_t                  job_hkw;
   logic   [    PIPES-1:0] core_last;
   logic   [    PIPES-1:0] core_final;
   logic   [ DIGEST_W-1:0] core_digest   [PIPES];
@@ -167,13 +178,17 @@ module cfl_hmap_mac
     end
   end
 
+  // Sum h + K + W of a job's first round from registers only
+  assign job_hkw = ipad_hk_r + message_r[MESSAGE_W-1-:WORD_W];
+
   // Choose each core's block
   always_comb begin
     for (int pipe = 0; pipe < PIPES; pipe++) begin
-      core_start[pipe]  = load_r[pipe] || inner_end[pipe];
+      core_start[pipe] = load_r[pipe] || inner_end[pipe];
       core_follow[pipe] = inner_end[pipe];
-      core_chain[pipe]  = inner_end[pipe] ? opad_state_r : ipad_state_r;
-      core_block[pipe]  = inner_end[pipe] ? {DIGEST_W'(0), OUTER_TAIL} : {message_r, INNER_TAIL};
+      core_chain[pipe] = inner_end[pipe] ? opad_state_r : ipad_state_r;
+      core_block[pipe] = inner_end[pipe] ? {DIGEST_W'(0), OUTER_TAIL} : {message_r, INNER_TAIL};
+      core_start_hkw[pipe] = job_hkw;
     end
 
     // The opad state register holds the key until the opad block starts
@@ -181,6 +196,7 @@ module cfl_hmap_mac
       core_start[REKEY_PIPE] = 1'b1;
       core_chain[REKEY_PIPE] = SHA_IV;
       core_block[REKEY_PIPE] = {opad_state_r, OUTER_TAIL_W'(0)} ^ (key_load_r ? IPAD : OPAD);
+      core_start_hkw[REKEY_PIPE] = key_hkw_r;
     end
   end
 
@@ -193,6 +209,8 @@ module cfl_hmap_mac
         .i_follow      (core_follow[pipe]),
         .i_chain       (core_chain[pipe]),
         .i_block       (core_block[pipe]),
+        .i_start_hkw   (core_start_hkw[pipe]),
+        .i_follow_hk   (opad_hk_r),
         .o_last_round  (core_last[pipe]),
         .o_digest_valid(core_final[pipe]),
         .o_digest      (core_digest[pipe])
@@ -232,6 +250,23 @@ module cfl_hmap_mac
       opad_state_r <= i_rekey_key;
     end else if (key_outer_end) begin
       opad_state_r <= core_digest[REKEY_PIPE];
+    end
+  end
+
+  // Add K of round 0 to word h of each midstate
+  // They trail the midstates by a cycle, which no job can see because jobs
+  // wait for the rekey to finish.
+  always_ff @(posedge i_clk) begin
+    ipad_hk_r <= ipad_state_r[WORD_W-1:0] + ROUND_K0;
+    opad_hk_r <= opad_state_r[WORD_W-1:0] + ROUND_K0;
+  end
+
+  // Sum h + K + W of each key block's first round ahead of its start
+  always_ff @(posedge i_clk) begin
+    if (rekey_fire) begin
+      key_hkw_r <= KEY_CHAIN_HK + (i_rekey_key[KEY_W-1-:WORD_W] ^ IPAD_WORD);
+    end else if (key_load_r) begin
+      key_hkw_r <= KEY_CHAIN_HK + (opad_state_r[DIGEST_W-1-:WORD_W] ^ OPAD_WORD);
     end
   end
 

@@ -12,6 +12,8 @@ module cfl_hmap_sha #(
     input  logic                i_follow,
     input  logic [DIGEST_W-1:0] i_chain,
     input  logic [ BLOCK_W-1:0] i_block,
+    input  logic [  WORD_W-1:0] i_start_hkw,
+    input  logic [  WORD_W-1:0] i_follow_hk,
     output logic                o_last_round,
     output logic                o_digest_valid,
     output logic [DIGEST_W-1:0] o_digest
@@ -148,6 +150,7 @@ module cfl_hmap_sha #(
   word_t               round_e;
   word_t               round_hkw;
   word_t               new_word;
+  word_t               follow_hkw;
   word_t               start_hkw;
   csa_t                t1_tree;
   csa_t                e_tree;
@@ -156,8 +159,7 @@ module cfl_hmap_sha #(
   csa_t                hkw_tree;
   csa_t                schedule_tree;
   csa_t                schedule_sum;
-  csa_t                start_tree;
-  csa_t                start_sum;
+  csa_t                follow_tree;
 
   // Split the ports into words, word 0 in the top bits
   always_comb begin
@@ -214,11 +216,13 @@ module cfl_hmap_sha #(
     new_word = schedule_sum.sum + schedule_sum.carry;
   end
 
-  // Sum h + K + W of round 0, taking W0 from the digest when following
+  // Sum h + K + W of round 0 on a follow-on block, whose W0 is the digest's
+  // first word. Every operand comes from a register and the block select
+  // acts after the adder, because a ripple adder fills most of the cycle.
   always_comb begin
-    start_tree = csa(chain_word[H], ROUND_K[0], i_follow ? state_r[A] : block_word[0]);
-    start_sum  = csa(start_tree.sum, start_tree.carry, i_follow ? chain_r[A] : '0);
-    start_hkw  = start_sum.sum + start_sum.carry;
+    follow_tree = csa(i_follow_hk, state_r[A], chain_r[A]);
+    follow_hkw  = follow_tree.sum + follow_tree.carry;
+    start_hkw   = i_follow ? follow_hkw : i_start_hkw;
   end
 
   // Advance the round
@@ -279,6 +283,16 @@ module cfl_hmap_sha #(
   a_follow_in_final :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_follow |-> i_start && final_r)
   else $error("cfl_hmap_sha: follow-on block outside the feed-forward cycle");
+
+  a_start_hkw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && !i_follow |-> i_start_hkw == chain_word[H] + ROUND_K[0] + block_word[0])
+  else $error("cfl_hmap_sha: round 0 sum %h does not match the block", i_start_hkw);
+
+  a_follow_hk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && i_follow |-> i_follow_hk == chain_word[H] + ROUND_K[0])
+  else $error("cfl_hmap_sha: follow-on chain sum %h does not match the chain", i_follow_hk);
 
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(ROUNDS+1) final_r)
