@@ -29,6 +29,7 @@ rtl/cfl_map_slots.sv
 rtl/cfl_map_waiters.sv
 rtl/cfl_map_wbt.sv
 rtl/cfl_map_store.sv
+rtl/cfl_map_skid.sv
 rtl/cfl_map.sv
 rtl/cfl_alloc_mout.sv
 rtl/cfl_alloc_p2l.sv

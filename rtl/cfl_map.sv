@@ -122,6 +122,11 @@ module cfl_map
 
   logic                                      sweep_done;
 
+  // Unit requests behind the skid buffer
+  logic                                      ureq_valid;
+  logic                                      ureq_ready;
+  mreq_t                                     ureq;
+
   // Stage A
   logic                                      a_valid;
   mapreq_t                                   a_req;
@@ -240,15 +245,27 @@ module cfl_map
   logic                                      queue_room;
   logic                                      urgent;
 
+  cfl_map_skid u_skid (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(sweep_done),
+      .i_valid (i_ureq_valid),
+      .o_ready (o_ureq_ready),
+      .i_req   (i_ureq),
+      .o_valid (ureq_valid),
+      .i_ready (ureq_ready),
+      .o_req   (ureq)
+  );
+
   cfl_map_intake #(
       .SEG_ENTRIES(SEG_ENTRIES)
   ) u_intake (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_enable        (sweep_done),
-      .i_ureq_valid    (i_ureq_valid),
-      .o_ureq_ready    (o_ureq_ready),
-      .i_ureq          (i_ureq),
+      .i_ureq_valid    (ureq_valid),
+      .o_ureq_ready    (ureq_ready),
+      .i_ureq          (ureq),
       .i_acas_valid    (i_acas_valid),
       .o_acas_ready    (o_acas_ready),
       .i_acas          (i_acas),
@@ -611,7 +628,7 @@ module cfl_map
   assign b_seg = int'(b_req.lba) >> SEG_IDX_W;
 
   always @(posedge i_clk) begin
-    if (o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
+    if (ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
         o_gforce_ready) begin
       a_seq_r  <= seq_next;
       seq_next <= seq_next + 1;
