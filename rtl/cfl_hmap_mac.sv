@@ -49,9 +49,11 @@ module cfl_hmap_mac
     word_t'('h5be0cd19)
   };
 
-  // First round constant and the sums of h + K of the key's chain
+  // First round constant, and the sums h + K and d + h + K of the key's chain
+  localparam int WORD_D = 3;
   localparam word_t ROUND_K0 = 'h428a2f98;
   localparam word_t KEY_CHAIN_HK = SHA_IV[WORD_W-1:0] + ROUND_K0;
+  localparam word_t KEY_CHAIN_DHK = SHA_IV[DIGEST_W-1-WORD_D*WORD_W-:WORD_W] + KEY_CHAIN_HK;
 
   // Padding of the inner and outer blocks, each after one block of key
   localparam word_t PAD_WORD = 'h80000000;
@@ -78,17 +80,20 @@ module cfl_hmap_mac
     BLOCK_KEY_OUTER
   } block_e;
 
-  block_e                 block_r       [PIPES];
+  block_e                 block_r        [PIPES];
   logic   [    PIPES-1:0] load_r;
   logic                   key_load_r;
   logic   [MESSAGE_W-1:0] message_r;
   logic   [     ID_W-1:0] load_id_r;
-  logic   [     ID_W-1:0] id_r          [PIPES];
+  logic   [     ID_W-1:0] id_r           [PIPES];
   logic   [ DIGEST_W-1:0] ipad_state_r;
   logic   [ DIGEST_W-1:0] opad_state_r;
   word_t                  ipad_hk_r;
   word_t                  opad_hk_r;
+  word_t                  ipad_dhk_r;
+  word_t                  opad_dhk_r;
   word_t                  key_hkw_r;
+  word_t                  key_dhkw_r;
   logic                   mac_valid_r;
   logic   [     ID_W-1:0] mac_id_r;
   logic   [    MAC_W-1:0] mac_r;
@@ -96,13 +101,15 @@ module cfl_hmap_mac
 
   logic   [    PIPES-1:0] core_start;
   logic   [    PIPES-1:0] core_follow;
-  logic   [ DIGEST_W-1:0] core_chain    [PIPES];
-  logic   [  BLOCK_W-1:0] core_block    [PIPES];
-  word_t                  core_start_hkw[PIPES];
+  logic   [ DIGEST_W-1:0] core_chain     [PIPES];
+  logic   [  BLOCK_W-1:0] core_block     [PIPES];
+  word_t                  core_start_hkw [PIPES];
+  word_t                  core_start_dhkw[PIPES];
   word_t                  job_hkw;
+  word_t                  job_dhkw;
   logic   [    PIPES-1:0] core_last;
   logic   [    PIPES-1:0] core_final;
-  logic   [ DIGEST_W-1:0] core_digest   [PIPES];
+  logic   [ DIGEST_W-1:0] core_digest    [PIPES];
   logic   [    PIPES-1:0] free;
   logic   [    PIPES-1:0] take;
   logic   [    PIPES-1:0] inner_end;
@@ -178,8 +185,9 @@ module cfl_hmap_mac
     end
   end
 
-  // Sum h + K + W of a job's first round from registers only
-  assign job_hkw = ipad_hk_r + message_r[MESSAGE_W-1-:WORD_W];
+  // Sum h + K + W and d + h + K + W of a job's first round from registers only
+  assign job_hkw  = ipad_hk_r + message_r[MESSAGE_W-1-:WORD_W];
+  assign job_dhkw = ipad_dhk_r + message_r[MESSAGE_W-1-:WORD_W];
 
   // Choose each core's block
   always_comb begin
@@ -189,6 +197,7 @@ module cfl_hmap_mac
       core_chain[pipe] = inner_end[pipe] ? opad_state_r : ipad_state_r;
       core_block[pipe] = inner_end[pipe] ? {DIGEST_W'(0), OUTER_TAIL} : {message_r, INNER_TAIL};
       core_start_hkw[pipe] = job_hkw;
+      core_start_dhkw[pipe] = job_dhkw;
     end
 
     // The opad state register holds the key until the opad block starts
@@ -197,6 +206,7 @@ module cfl_hmap_mac
       core_chain[REKEY_PIPE] = SHA_IV;
       core_block[REKEY_PIPE] = {opad_state_r, OUTER_TAIL_W'(0)} ^ (key_load_r ? IPAD : OPAD);
       core_start_hkw[REKEY_PIPE] = key_hkw_r;
+      core_start_dhkw[REKEY_PIPE] = key_dhkw_r;
     end
   end
 
@@ -210,7 +220,9 @@ module cfl_hmap_mac
         .i_chain       (core_chain[pipe]),
         .i_block       (core_block[pipe]),
         .i_start_hkw   (core_start_hkw[pipe]),
+        .i_start_dhkw  (core_start_dhkw[pipe]),
         .i_follow_hk   (opad_hk_r),
+        .i_follow_dhk  (opad_dhk_r),
         .o_last_round  (core_last[pipe]),
         .o_digest_valid(core_final[pipe]),
         .o_digest      (core_digest[pipe])
@@ -253,20 +265,24 @@ module cfl_hmap_mac
     end
   end
 
-  // Add K of round 0 to word h of each midstate
-  // They trail the midstates by a cycle, which no job can see because jobs
-  // wait for the rekey to finish.
+  // Add K of round 0 to words h and d of each midstate
+  // The sums trail the midstates by up to two cycles, which no job can see
+  // because jobs wait for the rekey to finish.
   always_ff @(posedge i_clk) begin
-    ipad_hk_r <= ipad_state_r[WORD_W-1:0] + ROUND_K0;
-    opad_hk_r <= opad_state_r[WORD_W-1:0] + ROUND_K0;
+    ipad_hk_r  <= ipad_state_r[WORD_W-1:0] + ROUND_K0;
+    opad_hk_r  <= opad_state_r[WORD_W-1:0] + ROUND_K0;
+    ipad_dhk_r <= ipad_state_r[DIGEST_W-1-WORD_D*WORD_W-:WORD_W] + ipad_hk_r;
+    opad_dhk_r <= opad_state_r[DIGEST_W-1-WORD_D*WORD_W-:WORD_W] + opad_hk_r;
   end
 
   // Sum h + K + W of each key block's first round ahead of its start
   always_ff @(posedge i_clk) begin
     if (rekey_fire) begin
-      key_hkw_r <= KEY_CHAIN_HK + (i_rekey_key[KEY_W-1-:WORD_W] ^ IPAD_WORD);
+      key_hkw_r  <= KEY_CHAIN_HK + (i_rekey_key[KEY_W-1-:WORD_W] ^ IPAD_WORD);
+      key_dhkw_r <= KEY_CHAIN_DHK + (i_rekey_key[KEY_W-1-:WORD_W] ^ IPAD_WORD);
     end else if (key_load_r) begin
-      key_hkw_r <= KEY_CHAIN_HK + (opad_state_r[DIGEST_W-1-:WORD_W] ^ OPAD_WORD);
+      key_hkw_r  <= KEY_CHAIN_HK + (opad_state_r[DIGEST_W-1-:WORD_W] ^ OPAD_WORD);
+      key_dhkw_r <= KEY_CHAIN_DHK + (opad_state_r[DIGEST_W-1-:WORD_W] ^ OPAD_WORD);
     end
   end
 

@@ -13,7 +13,9 @@ module cfl_hmap_sha #(
     input  logic [DIGEST_W-1:0] i_chain,
     input  logic [ BLOCK_W-1:0] i_block,
     input  logic [  WORD_W-1:0] i_start_hkw,
+    input  logic [  WORD_W-1:0] i_start_dhkw,
     input  logic [  WORD_W-1:0] i_follow_hk,
+    input  logic [  WORD_W-1:0] i_follow_dhk,
     output logic                o_last_round,
     output logic                o_digest_valid,
     output logic [DIGEST_W-1:0] o_digest
@@ -138,6 +140,7 @@ module cfl_hmap_sha #(
   word_t               chain_r       [STATE_WORDS];
   word_t               window_r      [BLOCK_WORDS];
   word_t               hkw_r;
+  word_t               dhkw_r;
   word_t               round_k_r;
   logic  [ROUND_W-1:0] round_r;
   logic                busy_r;
@@ -149,17 +152,22 @@ module cfl_hmap_sha #(
   word_t               round_a;
   word_t               round_e;
   word_t               round_hkw;
+  word_t               round_dhkw;
   word_t               new_word;
   word_t               follow_hkw;
+  word_t               follow_dhkw;
   word_t               start_hkw;
+  word_t               start_dhkw;
   csa_t                t1_tree;
   csa_t                e_tree;
   csa_t                t2_tree;
   csa_t                a_tree;
   csa_t                hkw_tree;
+  csa_t                dhkw_tree;
   csa_t                schedule_tree;
   csa_t                schedule_sum;
   csa_t                follow_tree;
+  csa_t                follow_dtree;
 
   // Split the ports into words, word 0 in the top bits
   always_comb begin
@@ -179,11 +187,14 @@ module cfl_hmap_sha #(
     end
   end
 
-  // Compress T1 and T2 in carry-save form, h + K + W came from the cycle before
+  // Compress T1 and T2 in carry-save form
+  // Both h + K + W and d + h + K + W came from the cycle before, so that e
+  // takes one carry-save level less than a.
   always_comb begin
     t1_tree =
         csa(hkw_r, big_sigma1(state_r[E]), (state_r[E] & state_r[F]) ^ (~state_r[E] & state_r[G]));
-    e_tree = csa(t1_tree.sum, t1_tree.carry, state_r[D]);
+    e_tree =
+        csa(dhkw_r, big_sigma1(state_r[E]), (state_r[E] & state_r[F]) ^ (~state_r[E] & state_r[G]));
     t2_tree = csa(t1_tree.sum, t1_tree.carry, big_sigma0(state_r[A]));
     a_tree = csa(
       t2_tree.sum,
@@ -203,10 +214,13 @@ module cfl_hmap_sha #(
     end
   end
 
-  // Sum h + K + W of the next round, whose h is this round's g
+  // Sum h + K + W and d + h + K + W of the next round, whose h is this
+  // round's g and whose d is this round's c
   always_comb begin
-    hkw_tree  = csa(state_r[G], round_k_r, window_r[1]);
-    round_hkw = hkw_tree.sum + hkw_tree.carry;
+    hkw_tree   = csa(state_r[G], round_k_r, window_r[1]);
+    round_hkw  = hkw_tree.sum + hkw_tree.carry;
+    dhkw_tree  = csa(hkw_tree.sum, hkw_tree.carry, state_r[C]);
+    round_dhkw = dhkw_tree.sum + dhkw_tree.carry;
   end
 
   // Extend the message schedule by one word
@@ -220,9 +234,12 @@ module cfl_hmap_sha #(
   // first word. Every operand comes from a register and the block select
   // acts after the adder, because a ripple adder fills most of the cycle.
   always_comb begin
-    follow_tree = csa(i_follow_hk, state_r[A], chain_r[A]);
-    follow_hkw  = follow_tree.sum + follow_tree.carry;
-    start_hkw   = i_follow ? follow_hkw : i_start_hkw;
+    follow_tree  = csa(i_follow_hk, state_r[A], chain_r[A]);
+    follow_hkw   = follow_tree.sum + follow_tree.carry;
+    follow_dtree = csa(i_follow_dhk, state_r[A], chain_r[A]);
+    follow_dhkw  = follow_dtree.sum + follow_dtree.carry;
+    start_hkw    = i_follow ? follow_hkw : i_start_hkw;
+    start_dhkw   = i_follow ? follow_dhkw : i_start_dhkw;
   end
 
   // Advance the round
@@ -252,6 +269,7 @@ module cfl_hmap_sha #(
       state_r <= chain_word;
       chain_r <= chain_word;
       hkw_r   <= start_hkw;
+      dhkw_r  <= start_dhkw;
       for (int word = 0; word < BLOCK_WORDS; word++) begin
         window_r[word] <= (i_follow && (word < STATE_WORDS)) ? digest_word[word] : block_word[word];
       end
@@ -265,6 +283,7 @@ module cfl_hmap_sha #(
       state_r[G] <= state_r[F];
       state_r[H] <= state_r[G];
       hkw_r <= round_hkw;
+      dhkw_r <= round_dhkw;
       for (int word = 0; word < BLOCK_WORDS - 1; word++) begin
         window_r[word] <= window_r[word+1];
       end
@@ -288,6 +307,16 @@ module cfl_hmap_sha #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && !i_follow |-> i_start_hkw == chain_word[H] + ROUND_K[0] + block_word[0])
   else $error("cfl_hmap_sha: round 0 sum %h does not match the block", i_start_hkw);
+
+  a_start_dhkw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && !i_follow |-> i_start_dhkw == chain_word[D] + i_start_hkw)
+  else $error("cfl_hmap_sha: round 0 sum %h with d does not match the block", i_start_dhkw);
+
+  a_follow_dhk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && i_follow |-> i_follow_dhk == chain_word[D] + i_follow_hk)
+  else $error("cfl_hmap_sha: follow-on chain sum %h with d does not match the chain", i_follow_dhk);
 
   a_follow_hk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
