@@ -1,7 +1,7 @@
 # Synthesis and timing of one configuration
 
 # Read the options
-array set option {top {} sdc {} out {} filelist {} threads 1 effort medium}
+array set option {top {} sdc {} out {} filelist {} threads 1 effort medium aim 1}
 set defines {}
 set parameters {}
 set libraries {}
@@ -11,7 +11,7 @@ set resets {}
 set rc_script {}
 foreach {name value} $argv {
     switch -- $name {
-        -top - -sdc - -out - -filelist - -threads - -effort {
+        -top - -sdc - -out - -filelist - -threads - -effort - -aim {
             set option([string range $name 1 end]) $value
         }
         -define { lappend defines $value }
@@ -78,7 +78,12 @@ if {[llength $resets] > 0} {
 }
 
 # Build against the constraints
+# The layout estimate times ripple-carry chains faster than the netlist's
+# own timing does, so the build aims at a share of the period to keep the
+# netlist as written inside the clock too.
 read_sdc $option(sdc)
+set_layout_estimate -figures [list aim $option(aim)]
+puts "synth: aiming at [expr {$option(aim) * 100}]% of the period"
 puts "synth: building $option(top) from [llength $sources] files"
 synthesize -effort $option(effort)
 

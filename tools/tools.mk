@@ -43,9 +43,12 @@ SYNTH_SDC ?= syn/$(TOP).sdc
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= medium
 
+# Share of the clock period that synthesis builds for
+SYNTH_AIM ?= 0.95
+
 # List the macro Liberty files last, because the first library sets the units
 SYNTH_ARGS = -top $(TOP) -filelist $(FILELIST) -sdc $(SYNTH_SDC) -reset i_rst_n \
-  -define CFL_ASAP7_MACROS -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
+  -define CFL_ASAP7_MACROS -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -aim $(SYNTH_AIM) \
   -rc $(ASAP7_DIR)/setRC.tcl $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
   $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)) \
   $(addprefix -lef ,$(SYNTH_LEFS))
