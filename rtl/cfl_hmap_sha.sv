@@ -136,9 +136,9 @@ module cfl_hmap_sha #(
     return result;
   endfunction
 
-  word_t               state_r       [STATE_WORDS];
-  word_t               chain_r       [STATE_WORDS];
-  word_t               window_r      [BLOCK_WORDS];
+  word_t               state_r          [STATE_WORDS];
+  word_t               chain_r          [STATE_WORDS];
+  word_t               window_r         [BLOCK_WORDS];
   word_t               hkw_r;
   word_t               dhkw_r;
   word_t               round_k_r;
@@ -146,9 +146,9 @@ module cfl_hmap_sha #(
   logic                busy_r;
   logic                final_r;
 
-  word_t               chain_word    [STATE_WORDS];
-  word_t               block_word    [BLOCK_WORDS];
-  word_t               digest_word   [STATE_WORDS];
+  word_t               chain_word       [STATE_WORDS];
+  word_t               block_word       [BLOCK_WORDS];
+  word_t               digest_word      [STATE_WORDS];
   word_t               round_a;
   word_t               round_e;
   word_t               round_hkw;
@@ -167,7 +167,7 @@ module cfl_hmap_sha #(
   csa_t                schedule_tree;
   csa_t                schedule_sum;
   csa_t                follow_tree;
-  csa_t                follow_dtree;
+  csa_t                follow_dhkw_tree;
 
   // Split the ports into words, word 0 in the top bits
   always_comb begin
@@ -230,14 +230,15 @@ module cfl_hmap_sha #(
     new_word = schedule_sum.sum + schedule_sum.carry;
   end
 
-  // Sum h + K + W of round 0 on a follow-on block, whose W0 is the digest's
-  // first word. Every operand comes from a register and the block select
-  // acts after the adder, because a ripple adder fills most of the cycle.
+  // Sum h + K + W and d + h + K + W of round 0 on a follow-on block, whose W0
+  // is the digest's first word. The parent supplies both sums for any other
+  // block. Every operand comes from a register and the block select acts
+  // after the adders, because a ripple adder fills most of the cycle.
   always_comb begin
     follow_tree  = csa(i_follow_hk, state_r[A], chain_r[A]);
     follow_hkw   = follow_tree.sum + follow_tree.carry;
-    follow_dtree = csa(i_follow_dhk, state_r[A], chain_r[A]);
-    follow_dhkw  = follow_dtree.sum + follow_dtree.carry;
+    follow_dhkw_tree = csa(i_follow_dhk, state_r[A], chain_r[A]);
+    follow_dhkw  = follow_dhkw_tree.sum + follow_dhkw_tree.carry;
     start_hkw    = i_follow ? follow_hkw : i_start_hkw;
     start_dhkw   = i_follow ? follow_dhkw : i_start_dhkw;
   end
