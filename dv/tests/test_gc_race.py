@@ -107,12 +107,13 @@ async def race(dut, name):
         watch.cancel()
 
         succeeded, failed, unknown = env.classify_relocations()
+        in_flight = raced_in_flight(launched, cas_cycles)
         env.log.info("cycle %d: %d races launched (%d accepted ahead of their copy's CAS), "
                      "%d dropped as stale, relocation CASes: %d succeeded, %d failed, %d open",
-                     env.cycle, len(launched), raced_in_flight(launched, cas_cycles),
-                     counts["stale"], succeeded, failed, unknown)
-        if len(launched) < RACES:
-            env.fail(f"only {len(launched)} overwrites raced a GC copy")
+                     env.cycle, len(launched), in_flight, counts["stale"], succeeded, failed,
+                     unknown)
+        if in_flight < RACES:
+            env.fail(f"only {in_flight} overwrites were accepted ahead of their GC copy's CAS")
         await env.finish()
         failures = await env.read_counter(16)
         if failures == 0:
