@@ -39,6 +39,7 @@ rtl/cfl_alloc_wbuf.sv
 rtl/cfl_alloc_mpage.sv
 rtl/cfl_alloc_track.sv
 rtl/cfl_alloc_done.sv
+rtl/cfl_alloc_place.sv
 rtl/cfl_alloc.sv
 rtl/cfl_fsch_dieq.sv
 rtl/cfl_fsch_hdone.sv

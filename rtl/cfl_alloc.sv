@@ -132,14 +132,6 @@ module cfl_alloc
 );
 
   localparam int STREAMS_USED = COLD_STREAM_EN ? 4 : 3;
-  localparam int HOST_STREAM = 0;
-  localparam int GC_STREAM = 1;
-  localparam int COLD_STREAM = COLD_STREAM_EN ? 2 : GC_STREAM;
-  localparam int MAP_STREAM = STREAMS_USED - 1;
-
-  // Host write bursts that follow map misses come some hundred cycles apart
-  localparam int HOST_PAD_WAIT = 512;
-  localparam logic [STREAM_W-1:0] MAP_STREAM_ID = STREAM_W'(STREAMS - 1);
   localparam int TRACKERS = 4;
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int DG_UNITS = PLANES * UNITS_PER_PAGE;
@@ -165,34 +157,18 @@ module cfl_alloc
   logic [WBI_W-1:0] programmed_wbi;
   logic answer_valid;
   logic [TRACKER_W-1:0] answer_tracker;
+  ppa_t feed_ppa;
+  logic [TRACKER_W-1:0] feed_tracker;
+  logic [OPEN_UNITS_W-1:0] open_data_units;
 
-  // Relocations
-  logic [STREAM_W-1:0] reloc_stream;
-  logic reloc_take;
-  ppa_t reloc_ppa;
-  logic placed_valid_r;
-  logic [GC_PEND_W-1:0] placed_tag_r;
-  ppa_t placed_ppa_r;
+  // Relocations placed
+  logic placed_valid;
+  logic [GC_PEND_W-1:0] placed_tag;
+  ppa_t placed_ppa;
 
-  // Only the host stream takes entries and only the map stream takes map
-  // pages, so parts of these per-stream signals stay unread
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Streams
   logic [STREAMS_USED-1:0] open_req;
   logic [STREAMS_USED-1:0] open_grant;
-  logic [STREAMS_USED-1:0] unit_ready;
-  ppa_t [STREAMS_USED-1:0] unit_ppa;
-  logic [STREAMS_USED-1:0][TRACKER_W-1:0] unit_tracker;
-  logic [STREAMS_USED-1:0][OPEN_UNITS_W-1:0] open_data_units;
-  logic [STREAMS_USED-1:0] placed;
-  logic [STREAMS_USED-1:0] placed_data;
-  logic [STREAMS_USED-1:0] placed_forced;
-  logic [STREAMS_USED-1:0] map_ready;
-  logic [STREAMS_USED-1:0] map_place_valid;
-  logic [STREAMS_USED-1:0][SEG_W-1:0] map_place_segment;
-  logic [STREAMS_USED-1:0][META_SLOT_W-1:0] map_place_mslot;
-  ppa_t [STREAMS_USED-1:0] map_place_ppa;
-  logic [STREAMS_USED-1:0] map_place_forced;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SB_W-1:0] open_sb;
   logic [STREAMS_USED-1:0] group_valid;
   logic [STREAMS_USED-1:0] group_discard;
@@ -211,16 +187,9 @@ module cfl_alloc
   logic [STREAMS_USED-1:0] summary_last;
   logic [STREAMS_USED-1:0][META_SLOT_W-1:0] summary_mslot;
   logic [STREAMS_USED-1:0] summary_accepted;
-  logic [STREAMS_USED-1:0] close_valid;
-  logic [STREAMS_USED-1:0][SB_W-1:0] close_sb;
-  logic [STREAMS_USED-1:0] close_ready;
+  logic closed_valid;
+  logic [SB_W-1:0] closed_sb;
   logic closed_ready;
-  logic [STREAMS_USED-1:0] retire_valid;
-  logic [STREAMS_USED-1:0][SB_W-1:0] retire_sb;
-  logic [STREAMS_USED-1:0][RETIRE_END_W-1:0] retire_end;
-  logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0] retire_fail_valid;
-  logic [STREAMS_USED-1:0][RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group;
-  logic [STREAMS_USED-1:0] retire_ready;
   logic [STREAMS_USED*TRACKERS-1:0] drained;
 
   // Map pages
@@ -230,10 +199,16 @@ module cfl_alloc
   logic [META_SLOT_W-1:0] mout_map_mslot;
   logic mout_map_forced;
   logic map_valid;
+  logic map_ready;
   logic [SEG_W-1:0] map_segment;
   logic [META_SLOT_W-1:0] map_mslot;
   logic map_pad;
   logic map_forced;
+  logic map_place_valid;
+  logic [SEG_W-1:0] map_place_segment;
+  logic [META_SLOT_W-1:0] map_place_mslot;
+  ppa_t map_place_ppa;
+  logic map_place_forced;
   logic map_done_valid;
   logic [META_SLOT_W-1:0] map_done_mslot;
   ppa_t map_done_ppa;
@@ -256,8 +231,6 @@ module cfl_alloc
   logic dir_owed_valid;
   logic [STREAM_W-1:0] dir_owed_stream;
   logic [TRACKER_W-1:0] dir_owed_tracker;
-  logic dir_answered_valid;
-  logic [STREAMS_USED-1:0] dir_answered_match;
   logic done_valid;
   logic [STREAM_W-1:0] done_stream;
   logic [TRACKER_W-1:0] done_tracker;
@@ -266,7 +239,6 @@ module cfl_alloc
   logic done_failed;
   logic [PAGE_W-1:0] done_page;
   logic [DIE_W-1:0] done_die;
-  logic [DGROUP_W-1:0] done_group;
   logic replayed_valid;
   logic [STREAM_W-1:0] replayed_stream;
   logic [TRACKER_W-1:0] replayed_tracker;
@@ -280,25 +252,6 @@ module cfl_alloc
   logic [META_SLOT_W-1:0] redo_map_mslot;
   logic redo_map_last;
 
-  // Pad by PPA, closing, retiring and pacing
-  logic padp_valid_r;
-  logic [SB_W-1:0] padp_sb_r;
-  logic [PAGE_W-1:0] padp_page_r;
-  logic [DIE_W-1:0] padp_die_r;
-  logic retire_valid_r;
-  logic [SB_W-1:0] retire_sb_r;
-  logic [RETIRE_END_W-1:0] retire_end_r;
-  logic [RETIRE_FAILS-1:0] retire_fail_valid_r;
-  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] retire_fail_group_r;
-  logic hold_host_r;
-  logic pad_fill_r;
-  logic gc_pad_r;
-  logic [CREDIT_ADD_W-1:0] credit_add_nxt;
-  logic [CREDIT_SUB_W-1:0] credit_sub_nxt;
-  logic [CREDIT_ADD_W-1:0] credit_add_r;
-  logic [CREDIT_SUB_W-1:0] credit_sub_r;
-  logic [SB_W-1:0] closing_sb;
-  prog_req_t prog;
   logic [$clog2(SUPERBLOCKS)-1:0] sweep_index;
 
   assign o_sweep_done = active;
@@ -333,9 +286,9 @@ module cfl_alloc
       .o_feed_slot       (feed_slot),
       .o_feed_pad        (feed_pad),
       .o_feed_redo       (feed_redo),
-      .i_feed_ppa        (unit_ppa[HOST_STREAM]),
-      .i_feed_tracker    (unit_tracker[HOST_STREAM]),
-      .i_open_data_units (open_data_units[HOST_STREAM]),
+      .i_feed_ppa        (feed_ppa),
+      .i_feed_tracker    (feed_tracker),
+      .i_open_data_units (open_data_units),
       .o_pad_open_group  (pad_open_group),
       .i_programmed_valid(programmed_valid),
       .o_programmed_ready(programmed_ready),
@@ -347,281 +300,108 @@ module cfl_alloc
       .o_answer_tracker  (answer_tracker)
   );
 
-  assign feed_ready   = unit_ready[HOST_STREAM];
-
   assign o_padp_ready = active;
 
-  // Take the pacing hold a cycle late, which only shifts when placement pauses
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      padp_valid_r <= 1'b0;
-      hold_host_r  <= 1'b0;
-      pad_fill_r   <= 1'b0;
-      gc_pad_r     <= 1'b0;
-    end else begin
-      padp_valid_r <= i_padp_valid && o_padp_ready;
-      hold_host_r  <= i_gc_hold_host;
-      pad_fill_r   <= o_free_count > POOL_COUNT_W'(i_cfg.gc_low);
-      gc_pad_r     <= i_gc_pad && active;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    padp_sb_r   <= i_padp.sb;
-    padp_page_r <= i_padp.page;
-    padp_die_r  <= i_padp.die;
-  end
-
-  // Send a relocation to the cold stream when it asks for one and there is
-  // one, else to the GC stream
-  assign reloc_stream = (COLD_STREAM_EN && i_reloc.cold) ? STREAM_W'(COLD_STREAM) :
-      STREAM_W'(GC_STREAM);
-  always_comb begin
-    o_reloc_ready = 1'b0;
-    reloc_ppa = '0;
-    for (int s = 0; s < STREAMS_USED; s++) begin
-      if (reloc_stream == STREAM_W'(s)) begin
-        o_reloc_ready = unit_ready[s];
-        reloc_ppa = unit_ppa[s];
-      end
-    end
-  end
-
-  assign reloc_take = i_reloc_valid && o_reloc_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      placed_valid_r <= 1'b0;
-    end else begin
-      placed_valid_r <= reloc_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (reloc_take) begin
-      placed_tag_r <= i_reloc.tag;
-      placed_ppa_r <= reloc_ppa;
-    end
-  end
-
-  // Streams: host, GC, cold when present, and map. The map stream has its
-  // own summary slot.
-  for (genvar s = 0; s < STREAMS_USED; s++) begin : g_stream
-    localparam bit IS_HOST = s == HOST_STREAM;
-    localparam bit IS_MAP = s == MAP_STREAM;
-    localparam int STREAM_ID = IS_MAP ? int'(MAP_STREAM_ID) : s;
-    localparam int SUMMARY_MSLOT = IS_MAP ? MSLOT_MAP_SUMMARY : MSLOT_SUMMARY_BASE + s;
-
-    logic stream_unit_valid;
-    logic [WBI_W-1:0] stream_unit_reference;
-    logic [LBA_W-1:0] stream_unit_lba;
-    bslot_t stream_unit_slot;
-
-    // Host entries in the host stream, relocations in the others
-    always_comb begin
-      if (IS_HOST) begin
-        stream_unit_valid     = feed_valid;
-        stream_unit_reference = feed_wbi;
-        stream_unit_lba       = feed_lba;
-        stream_unit_slot      = '{pool: POOL_HOST, index: feed_slot};
-      end else begin
-        stream_unit_valid     = !IS_MAP && i_reloc_valid && (reloc_stream == STREAM_W'(s));
-        stream_unit_reference = i_reloc.tag;
-        stream_unit_lba       = i_reloc.lba;
-        stream_unit_slot      = '{pool: POOL_GC, index: SLOT_IDX_W'(i_reloc.gslot)};
-      end
-    end
-
-    cfl_alloc_stream #(
-        .STREAM        (STREAM_ID),
-        .SUMMARY_MSLOT (SUMMARY_MSLOT),
-        .DIES          (DIES),
-        .PLANES        (PLANES),
-        .PAGES         (PAGES),
-        .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
-        .TRACKERS      (TRACKERS),
-        .PAD_WAIT      (IS_HOST ? HOST_PAD_WAIT : 0)
-    ) u_stream (
-        .i_clk                 (i_clk),
-        .i_rst_n               (i_rst_n),
-        .i_active              (active),
-        .o_open_req            (open_req[s]),
-        .i_open_grant          (open_grant[s]),
-        .i_open_sb             (open_sb),
-        .i_unit_valid          (stream_unit_valid),
-        .o_unit_ready          (unit_ready[s]),
-        .i_unit_reference      (stream_unit_reference),
-        .i_unit_lba            (stream_unit_lba),
-        .i_unit_slot           (stream_unit_slot),
-        .i_unit_pad            (IS_HOST && feed_pad),
-        .i_unit_hold           (IS_HOST && hold_host_r && !feed_redo),
-        .i_unit_pad_fill       (IS_HOST && pad_fill_r),
-        .i_unit_redo           (IS_HOST && feed_redo),
-        .o_unit_ppa            (unit_ppa[s]),
-        .o_unit_tracker        (unit_tracker[s]),
-        .o_open_data_units     (open_data_units[s]),
-        .o_placed              (placed[s]),
-        .o_placed_data         (placed_data[s]),
-        .i_map_valid           (IS_MAP && map_valid),
-        .o_map_ready           (map_ready[s]),
-        .i_map_segment         (map_segment),
-        .i_map_mslot           (map_mslot),
-        .i_map_pad             (IS_MAP && map_pad),
-        .i_map_forced          (map_forced),
-        .o_placed_forced       (placed_forced[s]),
-        .o_map_place_valid     (map_place_valid[s]),
-        .o_map_place_segment   (map_place_segment[s]),
-        .o_map_place_mslot     (map_place_mslot[s]),
-        .o_map_place_ppa       (map_place_ppa[s]),
-        .o_map_place_forced    (map_place_forced[s]),
-        .i_pad_open_group      (IS_HOST ? pad_open_group : (!IS_MAP && gc_pad_r)),
-        .i_pad_valid           (padp_valid_r),
-        .i_pad_sb              (padp_sb_r),
-        .i_pad_page            (padp_page_r),
-        .i_pad_die             (padp_die_r),
-        .o_group_valid         (group_valid[s]),
-        .o_group_sb            (group_sb[s]),
-        .o_group_page          (group_page[s]),
-        .o_group_die           (group_die[s]),
-        .o_group_tracker       (group_tracker[s]),
-        .o_group_oob           (group_oob[s]),
-        .o_group_slot          (group_slot[s]),
-        .o_group_reference     (group_reference[s]),
-        .o_group_discard       (group_discard[s]),
-        .i_group_pop           (group_pop[s]),
-        .i_group_issue         (!group_popped_discard),
-        .o_summary_valid       (summary_valid[s]),
-        .i_summary_ready       (summary_ready[s]),
-        .o_summary_data        (summary_data[s]),
-        .o_summary_last        (summary_last[s]),
-        .o_summary_mslot       (summary_mslot[s]),
-        .i_summary_accepted    (summary_accepted[s]),
-        .i_done_valid          (done_valid && (done_stream == STREAM_W'(s))),
-        .i_done_tracker        (done_tracker),
-        .i_done_summary        (done_summary),
-        .i_done_park           (done_park),
-        .i_done_failed         (done_failed),
-        .i_done_group          (done_group),
-        .i_replayed_valid      (replayed_valid && (replayed_stream == STREAM_W'(s))),
-        .i_replayed_tracker    (replayed_tracker),
-        .i_cas_owed_valid      (IS_HOST && cas_owed_valid),
-        .i_cas_owed_tracker    (cas_owed_tracker),
-        .i_cas_answered_valid  (IS_HOST && answer_valid),
-        .i_cas_answered_tracker(answer_tracker),
-        .i_dir_owed_valid      (dir_owed_valid && (dir_owed_stream == STREAM_W'(s))),
-        .i_dir_owed_tracker    (dir_owed_tracker),
-        .i_dir_answered_valid  (dir_answered_valid),
-        .i_dir_answered_sb     (i_vdelta.inc_sb),
-        .o_dir_answered_match  (dir_answered_match[s]),
-        .i_fail_valid          (fail_valid && (fail_stream == STREAM_W'(s))),
-        .i_fail_tracker        (fail_tracker),
-        .o_drained             (drained[s*TRACKERS+:TRACKERS]),
-        .o_close_valid         (close_valid[s]),
-        .o_close_sb            (close_sb[s]),
-        .i_close_ready         (close_ready[s]),
-        .o_retire_valid        (retire_valid[s]),
-        .o_retire_sb           (retire_sb[s]),
-        .o_retire_end          (retire_end[s]),
-        .o_retire_fail_valid   (retire_fail_valid[s]),
-        .o_retire_fail_group   (retire_fail_group[s]),
-        .i_retire_ready        (retire_ready[s])
-    );
-  end
-
-  // Count placed units for pacing. Relocated data and the units of forced
-  // map pages remove credit, and every other unit adds it.
-  always_comb begin
-    logic [CREDIT_ADD_W-1:0] add;
-    logic [CREDIT_SUB_W-1:0] sub;
-    add = '0;
-    sub = '0;
-    for (int s = 0; s < STREAMS_USED; s++) begin
-      if ((s != HOST_STREAM && placed_data[s]) || placed_forced[s]) begin
-        sub = sub + 1'b1;
-      end else if (placed[s]) begin
-        add = add + 1'b1;
-      end
-    end
-    credit_add_nxt = add;
-    credit_sub_nxt = sub;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      credit_add_r <= '0;
-      credit_sub_r <= '0;
-    end else begin
-      credit_add_r <= credit_add_nxt;
-      credit_sub_r <= credit_sub_nxt;
-    end
-  end
-
-  assign o_credit_add = credit_add_r;
-  assign o_credit_sub = credit_sub_r;
-
-  // Count each map page's directory update as its commit, so that a superblock
-  // closes or retires only once the directory points into it
-  assign dir_answered_valid = i_vdelta_valid && o_vdelta_ready && i_vdelta.map_page &&
-      i_vdelta.inc_valid;
-
-  // Report closed superblocks one at a time, with the erase count read on the way
-  always_comb begin
-    close_ready = '0;
-    for (int s = STREAMS_USED - 1; s >= 0; s--) begin
-      if (close_valid[s]) begin
-        close_ready = '0;
-        close_ready[s] = closed_ready;
-      end
-    end
-  end
-
-  always_comb begin
-    closing_sb = '0;
-    for (int s = 0; s < STREAMS_USED; s++) begin
-      if (close_ready[s]) begin
-        closing_sb = close_sb[s];
-      end
-    end
-  end
-
-  // Report superblocks to retire one at a time
-  always_comb begin
-    retire_ready = '0;
-    for (int s = STREAMS_USED - 1; s >= 0; s--) begin
-      if (retire_valid[s]) begin
-        retire_ready = '0;
-        retire_ready[s] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_valid_r <= 1'b0;
-    end else begin
-      retire_valid_r <= |retire_ready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < STREAMS_USED; s++) begin
-      if (retire_ready[s]) begin
-        retire_sb_r <= retire_sb[s];
-        retire_end_r <= retire_end[s];
-        retire_fail_valid_r <= retire_fail_valid[s];
-        retire_fail_group_r <= retire_fail_group[s];
-      end
-    end
-  end
-
-  assign o_sb_retire_valid = retire_valid_r;
-  assign o_sb_retire_sb = retire_sb_r;
-  assign o_sb_retire_end = retire_end_r;
-  assign o_sb_retire_fail_valid = retire_fail_valid_r;
-  assign o_sb_retire_fail_group = retire_fail_group_r;
-
-  // Number die groups within the superblock
-  assign done_group = DGROUP_W'(int'(done_page) * DIES + int'(done_die));
+  // Streams and their hand-offs
+  cfl_alloc_place #(
+      .DIES          (DIES),
+      .PLANES        (PLANES),
+      .PAGES         (PAGES),
+      .MAP_PAGE_UNITS(MAP_PAGE_UNITS),
+      .COLD_STREAM_EN(COLD_STREAM_EN),
+      .TRACKERS      (TRACKERS)
+  ) u_place (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_active              (active),
+      .i_gc_hold_host        (i_gc_hold_host),
+      .i_gc_pad              (i_gc_pad),
+      .i_pad_fill            (o_free_count > POOL_COUNT_W'(i_cfg.gc_low)),
+      .i_padp_valid          (i_padp_valid),
+      .i_padp                (i_padp),
+      .i_feed_valid          (feed_valid),
+      .o_feed_ready          (feed_ready),
+      .i_feed_wbi            (feed_wbi),
+      .i_feed_lba            (feed_lba),
+      .i_feed_slot           (feed_slot),
+      .i_feed_pad            (feed_pad),
+      .i_feed_redo           (feed_redo),
+      .o_feed_ppa            (feed_ppa),
+      .o_feed_tracker        (feed_tracker),
+      .o_open_data_units     (open_data_units),
+      .i_pad_open_group      (pad_open_group),
+      .i_reloc_valid         (i_reloc_valid),
+      .o_reloc_ready         (o_reloc_ready),
+      .i_reloc               (i_reloc),
+      .o_placed_valid        (placed_valid),
+      .o_placed_tag          (placed_tag),
+      .o_placed_ppa          (placed_ppa),
+      .o_open_req            (open_req),
+      .i_open_grant          (open_grant),
+      .i_open_sb             (open_sb),
+      .i_map_valid           (map_valid),
+      .o_map_ready           (map_ready),
+      .i_map_segment         (map_segment),
+      .i_map_mslot           (map_mslot),
+      .i_map_pad             (map_pad),
+      .i_map_forced          (map_forced),
+      .o_map_place_valid     (map_place_valid),
+      .o_map_place_segment   (map_place_segment),
+      .o_map_place_mslot     (map_place_mslot),
+      .o_map_place_ppa       (map_place_ppa),
+      .o_map_place_forced    (map_place_forced),
+      .o_group_valid         (group_valid),
+      .o_group_discard       (group_discard),
+      .o_group_sb            (group_sb),
+      .o_group_page          (group_page),
+      .o_group_die           (group_die),
+      .o_group_tracker       (group_tracker),
+      .o_group_oob           (group_oob),
+      .o_group_slot          (group_slot),
+      .o_group_reference     (group_reference),
+      .i_group_pop           (group_pop),
+      .i_group_popped_discard(group_popped_discard),
+      .o_summary_valid       (summary_valid),
+      .i_summary_ready       (summary_ready),
+      .o_summary_data        (summary_data),
+      .o_summary_last        (summary_last),
+      .o_summary_mslot       (summary_mslot),
+      .i_summary_accepted    (summary_accepted),
+      .i_done_valid          (done_valid),
+      .i_done_stream         (done_stream),
+      .i_done_tracker        (done_tracker),
+      .i_done_summary        (done_summary),
+      .i_done_park           (done_park),
+      .i_done_failed         (done_failed),
+      .i_done_page           (done_page),
+      .i_done_die            (done_die),
+      .i_replayed_valid      (replayed_valid),
+      .i_replayed_stream     (replayed_stream),
+      .i_replayed_tracker    (replayed_tracker),
+      .i_cas_owed_valid      (cas_owed_valid),
+      .i_cas_owed_tracker    (cas_owed_tracker),
+      .i_cas_answered_valid  (answer_valid),
+      .i_cas_answered_tracker(answer_tracker),
+      .i_dir_owed_valid      (dir_owed_valid),
+      .i_dir_owed_stream     (dir_owed_stream),
+      .i_dir_owed_tracker    (dir_owed_tracker),
+      .i_vdelta_take         (i_vdelta_valid && o_vdelta_ready),
+      .i_vdelta              (i_vdelta),
+      .i_fail_valid          (fail_valid),
+      .i_fail_stream         (fail_stream),
+      .i_fail_tracker        (fail_tracker),
+      .o_drained             (drained),
+      .o_closed_valid        (closed_valid),
+      .o_closed_sb           (closed_sb),
+      .i_closed_ready        (closed_ready),
+      .o_sb_retire_valid     (o_sb_retire_valid),
+      .o_sb_retire_sb        (o_sb_retire_sb),
+      .o_sb_retire_end       (o_sb_retire_end),
+      .o_sb_retire_fail_valid(o_sb_retire_fail_valid),
+      .o_sb_retire_fail_group(o_sb_retire_fail_group),
+      .o_credit_add          (o_credit_add),
+      .o_credit_sub          (o_credit_sub)
+  );
 
   // Map pages leave on the metadata stream before they are placed
   cfl_alloc_mout #(
@@ -665,16 +445,16 @@ module cfl_alloc
       .i_redo_mslot     (redo_map_mslot),
       .i_redo_last      (redo_map_last),
       .o_map_valid      (map_valid),
-      .i_map_ready      (map_ready[MAP_STREAM]),
+      .i_map_ready      (map_ready),
       .o_map_segment    (map_segment),
       .o_map_mslot      (map_mslot),
       .o_map_pad        (map_pad),
       .o_map_forced     (map_forced),
-      .i_place_valid    (map_place_valid[MAP_STREAM]),
-      .i_place_segment  (map_place_segment[MAP_STREAM]),
-      .i_place_mslot    (map_place_mslot[MAP_STREAM]),
-      .i_place_forced   (map_place_forced[MAP_STREAM]),
-      .i_place_ppa      (map_place_ppa[MAP_STREAM]),
+      .i_place_valid    (map_place_valid),
+      .i_place_segment  (map_place_segment),
+      .i_place_mslot    (map_place_mslot),
+      .i_place_forced   (map_place_forced),
+      .i_place_ppa      (map_place_ppa),
       .i_done_valid     (map_done_valid),
       .i_done_mslot     (map_done_mslot),
       .i_done_ppa       (map_done_ppa),
@@ -683,14 +463,6 @@ module cfl_alloc
       .o_wbk_done_valid (o_wbk_done_valid),
       .o_wbk_done       (o_wbk_done)
   );
-
-  // Number the map stream 3 on its programs, with or without the cold stream
-  always_comb begin
-    o_prog = prog;
-    if (prog.stream == STREAM_W'(MAP_STREAM)) begin
-      o_prog.stream = MAP_STREAM_ID;
-    end
-  end
 
   // Program issue
   cfl_alloc_prog #(
@@ -714,7 +486,7 @@ module cfl_alloc
       .o_group_discard   (group_popped_discard),
       .o_prog_valid      (o_prog_valid),
       .i_prog_ready      (i_prog_ready),
-      .o_prog            (prog),
+      .o_prog            (o_prog),
       .o_record_valid    (record_valid),
       .o_record_discard  (record_discard),
       .o_record_gid      (record_gid),
@@ -784,9 +556,9 @@ module cfl_alloc
       .o_redo_map_valid    (redo_map_valid),
       .o_redo_map_mslot    (redo_map_mslot),
       .o_redo_map_last     (redo_map_last),
-      .i_placed_valid      (placed_valid_r),
-      .i_placed_tag        (placed_tag_r),
-      .i_placed_ppa        (placed_ppa_r),
+      .i_placed_valid      (placed_valid),
+      .i_placed_tag        (placed_tag),
+      .i_placed_ppa        (placed_ppa),
       .o_reloc_evt_valid   (o_reloc_evt_valid),
       .o_reloc_evt         (o_reloc_evt),
       .o_evt_prog_host     (o_evt_prog_host),
@@ -823,9 +595,10 @@ module cfl_alloc
       .i_release_valid   (i_release_valid),
       .o_release_ready   (o_release_ready),
       .i_release         (i_release),
-      .i_closed_valid    (|close_ready),
+      .o_release_counted (o_release_counted),
+      .i_closed_valid    (closed_valid),
       .o_closed_ready    (closed_ready),
-      .i_closed_sb       (closing_sb),
+      .i_closed_sb       (closed_sb),
       .o_sb_closed_valid (o_sb_closed_valid),
       .o_sb_closed_sb    (o_sb_closed_sb),
       .o_sb_closed_ecount(o_sb_closed_ecount),
@@ -870,39 +643,8 @@ module cfl_alloc
       .i_release_sb   (i_release.sb)
   );
 
-  // Report a release once the free count shows it. The pool applies a
-  // release that it holds before it is ready for the next one, and its free
-  // count follows a cycle after that.
-  logic release_pending_r;
-  logic release_counted_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      release_pending_r <= 1'b0;
-      release_counted_r <= 1'b0;
-    end else begin
-      release_counted_r <= release_pending_r && o_release_ready;
-      if (i_release_valid && o_release_ready) begin
-        release_pending_r <= 1'b1;
-      end else if (o_release_ready) begin
-        release_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_release_counted = release_counted_r;
 
 `ifndef SYNTHESIS
-  a_dir_update_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dir_answered_valid |-> $countones(
-      dir_answered_match
-  ) == 1)
-  else
-    $error(
-        "cfl_alloc: directory update into superblock %0d, which no stream holds open",
-        i_vdelta.inc_sb
-    );
-
   localparam int RELOC_TAGS = 2 ** GC_PEND_W;
   typedef enum logic [1:0] {
     TAG_FREE,
@@ -927,10 +669,6 @@ module cfl_alloc
     end
   end
 
-  a_single_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(map_place_valid))
-  else $error("cfl_alloc: map page placed in two streams");
-
   // Relocations
   a_reloc_placed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -952,13 +690,6 @@ module cfl_alloc
       o_reloc_evt_valid |-> o_reloc_evt.kind != 2'd3)
   else $error("cfl_alloc: relocation event of no kind");
 
-  a_reloc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reloc_valid && !o_reloc_ready |=> i_reloc_valid && $stable(
-      i_reloc
-  ))
-  else $error("cfl_alloc: relocation request changed before it was taken");
-
   a_release_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid && !o_release_ready |=> i_release_valid && $stable(
@@ -966,29 +697,6 @@ module cfl_alloc
   ))
   else $error("cfl_alloc: release changed before it was taken");
 
-  // Pacing counts
-  int forced_placed_r;
-  int units_placed_r;
-
-  always_ff @(posedge i_clk) begin
-    forced_placed_r <= $countones(placed_forced);
-    units_placed_r  <= $countones(placed);
-  end
-
-  a_credit_every_unit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(o_credit_add) + int'(o_credit_sub) == units_placed_r)
-  else $error("cfl_alloc: placed units and pacing credit disagree");
-
-  a_credit_sub_relocations :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(o_credit_sub) == int'(placed_valid_r) + forced_placed_r)
-  else $error("cfl_alloc: relocation credit does not match the relocations placed");
-
-  a_forced_in_map_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (placed_forced & ~(STREAMS_USED'(1) << MAP_STREAM)) == '0)
-  else $error("cfl_alloc: forced map page placed outside the map stream");
 `endif
 
 endmodule

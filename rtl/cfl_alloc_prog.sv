@@ -59,6 +59,7 @@ module cfl_alloc_prog
   logic [SELECT_W-1:0] select_r;
   logic [STREAM_W-1:0] select_stream;
   logic [STREAM_W-1:0] pick_stream;
+  logic select_is_map;
   logic [PLANE_W-1:0] beat_r;
   logic [GID_W-1:0] gid_r;
   logic [SEQ_W-1:0] seq_r;
@@ -193,6 +194,9 @@ module cfl_alloc_prog
     end
   end
 
+  // Number the map stream 3 on its programs, with or without the cold stream
+  assign select_is_map = int'(select_r) == STREAMS_USED - 1;
+
   // Send one beat per plane page
   always_comb begin
     for (int u = 0; u < UNITS_PER_PAGE; u++) begin
@@ -217,7 +221,7 @@ module cfl_alloc_prog
   always_ff @(posedge i_clk) begin
     if (load) begin
       prog_r.gid    <= gid_r;
-      prog_r.stream <= select_stream;
+      prog_r.stream <= select_is_map ? STREAM_W'(STREAMS - 1) : select_stream;
       prog_r.last   <= last_beat;
       prog_r.die    <= selected_die;
       prog_r.plane  <= beat_r;

@@ -33,6 +33,7 @@ module cfl_alloc_sb
     input  logic        i_release_valid,
     output logic        o_release_ready,
     input  sb_release_t i_release,
+    output logic        o_release_counted,
 
     // Closed superblocks with their erase counts
     input  logic                i_closed_valid,
@@ -429,6 +430,28 @@ module cfl_alloc_sb
       evt_retired_r <= erase_retire || (release_apply && release_retire_r);
     end
   end
+
+  // Report a release once the free count shows it. The pool applies a
+  // release that it holds before it is ready for the next one, and its free
+  // count follows a cycle after that.
+  logic release_pending_r;
+  logic release_counted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_pending_r <= 1'b0;
+      release_counted_r <= 1'b0;
+    end else begin
+      release_counted_r <= release_pending_r && o_release_ready;
+      if (i_release_valid && o_release_ready) begin
+        release_pending_r <= 1'b1;
+      end else if (o_release_ready) begin
+        release_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_release_counted = release_counted_r;
 
 `ifndef SYNTHESIS
   logic [STAGES-1:0][MAX_DIES-1:0] die_done_r;

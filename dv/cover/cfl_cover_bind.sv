@@ -30,7 +30,7 @@ bind cfl_csr cfl_cover_csr u_cover_csr (
 );
 
 // Program failures by stream, from the allocator's own stream numbers
-bind cfl_alloc cfl_cover_alloc #(
+bind cfl_alloc_place cfl_cover_alloc #(
     .HOST_STREAM(HOST_STREAM),
     .GC_STREAM  (GC_STREAM),
     .COLD_STREAM(COLD_STREAM),
@@ -38,8 +38,8 @@ bind cfl_alloc cfl_cover_alloc #(
 ) u_cover_alloc (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_fail_valid (fail_valid),
-    .i_fail_stream(fail_stream)
+    .i_fail_valid (i_fail_valid),
+    .i_fail_stream(i_fail_stream)
 );
 
 // Writeback table
