@@ -1043,6 +1043,7 @@ host read                        cfl_cmd        cfl_fsch       ``hrd_req_t``
 host read done (no ready)        cfl_fsch       cfl_cmd        ``hrd_done_t``
 program                          cfl_alloc      cfl_fsch       ``prog_req_t``
 program event (no ready)         cfl_fsch       cfl_alloc      ``prog_evt_t``
+program credit (no ready)        cfl_fsch       cfl_alloc      one bit per die
 erase                            cfl_alloc      cfl_fsch       ``erase_req_t``
 erase done (no ready)            cfl_fsch       cfl_alloc      ``erase_done_t``
 GC read                          cfl_gc         cfl_fsch       ``grd_req_t``
@@ -1065,6 +1066,19 @@ to ``inc_sb`` (when ``inc_valid`` is set), and ``amount`` is 1. With
 ``map_page`` set it moves a map page count, which ``cfl_map`` reports when a
 writeback's directory update moves a segment. With ``map_page`` clear it
 moves a valid count, for a WRITE, an UNMAP or a successful CAS.
+
+Programs cross from ``cfl_alloc`` to ``cfl_fsch`` under one program credit
+per die. After reset ``cfl_alloc`` holds every credit. It chooses a die group
+to send only if it holds the credit of the group's die, and takes the credit
+when it chooses the group. ``cfl_fsch`` asserts the die's bit of the program credit
+for one cycle, one cycle after its queue for that die has handed the last
+beat of the group to the descriptor output. A die therefore has at most one
+die group in transfer or queued, every program beat is accepted in the cycle
+it is offered, and a die that is busy with reads holds back only its own
+programs. Die groups of one stream within a superblock still leave in
+placement order, so a stream whose next group waits for a credit holds back
+its own later groups. A die group that is dropped because its superblock is
+marked for retirement takes no credit.
 
 Every beat of a forced writeback has ``wbk_beat_t.forced`` set, and
 ``cfl_alloc`` counts the units of the placed page as relocations for the

@@ -67,16 +67,17 @@ module cfl_alloc
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Flash scheduler
-    output logic        o_prog_valid,
-    input  logic        i_prog_ready,
-    output prog_req_t   o_prog,
-    input  logic        i_prog_evt_valid,
-    input  prog_evt_t   i_prog_evt,
-    output logic        o_erase_valid,
-    input  logic        i_erase_ready,
-    output erase_req_t  o_erase,
-    input  logic        i_erase_done_valid,
-    input  erase_done_t i_erase_done,
+    output logic                   o_prog_valid,
+    input  logic                   i_prog_ready,
+    output prog_req_t              o_prog,
+    input  logic        [DIES-1:0] i_prog_credit,
+    input  logic                   i_prog_evt_valid,
+    input  prog_evt_t              i_prog_evt,
+    output logic                   o_erase_valid,
+    input  logic                   i_erase_ready,
+    output erase_req_t             o_erase,
+    input  logic                   i_erase_done_valid,
+    input  erase_done_t            i_erase_done,
 
     // Metadata out stream
     output logic                   o_mout_tvalid,
@@ -467,6 +468,7 @@ module cfl_alloc
   // Program issue
   cfl_alloc_prog #(
       .STREAMS_USED(STREAMS_USED),
+      .DIES        (DIES),
       .PLANES      (PLANES),
       .TRACKER_W   (TRACKER_W)
   ) u_prog (
@@ -487,6 +489,7 @@ module cfl_alloc
       .o_prog_valid      (o_prog_valid),
       .i_prog_ready      (i_prog_ready),
       .o_prog            (o_prog),
+      .i_prog_credit     (i_prog_credit),
       .o_record_valid    (record_valid),
       .o_record_discard  (record_discard),
       .o_record_gid      (record_gid),

@@ -3,6 +3,7 @@ module cfl_alloc_prog
   import cfl_pkg::*;
 #(
     parameter int STREAMS_USED = 4,
+    parameter int DIES = 8,
     parameter int PLANES = 4,
     parameter int TRACKER_W = 2,
     localparam int DG_UNITS = PLANES * UNITS_PER_PAGE
@@ -25,9 +26,10 @@ module cfl_alloc_prog
     output logic                                                o_group_discard,
 
     // Programs to the scheduler
-    output logic      o_prog_valid,
-    input  logic      i_prog_ready,
-    output prog_req_t o_prog,
+    output logic                 o_prog_valid,
+    input  logic                 i_prog_ready,
+    output prog_req_t            o_prog,
+    input  logic      [DIES-1:0] i_prog_credit,
 
     // Group record for the completion side
     output logic                                 o_record_valid,
@@ -86,14 +88,27 @@ module cfl_alloc_prog
   logic [UNITS_PER_PAGE-1:0][PLANE_W+UNIT_W-1:0] unit_index;
   logic prog_valid_r;
   prog_req_t prog_r;
+  logic [DIES-1:0] credit_r;
+  logic [DIES-1:0] credit_take;
+  logic [STREAMS_USED-1:0] group_credit;
+  logic [DIES-1:0] record_die_hit;
 
-  // Pick a stream in turn among those that can start
+  // Pick a stream in turn among those that can start. A program starts only
+  // on a die that holds a credit, so that its beats never wait for queue room
+  // and a busy die holds back no other die.
   assign gid_any   = gid_count_r != '0;
   assign gid_spare = int'(gid_count_r) > GID_RESERVE;
 
   always_comb begin
     for (int s = 0; s < STREAMS_USED; s++) begin
-      eligible[s] = i_group_valid[s] && (i_group_discard[s] ? gid_any : gid_spare);
+      group_credit[s] = 1'b0;
+      for (int die = 0; die < DIES; die++) begin
+        if (i_group_die[s] == DIE_W'(die)) begin
+          group_credit[s] = credit_r[die];
+        end
+      end
+      eligible[s] = i_group_valid[s] &&
+          (i_group_discard[s] ? gid_any : gid_spare && group_credit[s]);
     end
   end
 
@@ -146,6 +161,14 @@ module cfl_alloc_prog
   assign start   = i_active && !busy_r && (|eligible);
   assign issue   = start && !pick_discard;
   assign discard = start && pick_discard;
+
+  // Take the die credit at issue
+  always_comb begin
+    for (int die = 0; die < DIES; die++) begin
+      record_die_hit[die] = o_record_die == DIE_W'(die);
+      credit_take[die] = issue && record_die_hit[die];
+    end
+  end
 
   // Record the group under its ID
   always_comb begin
@@ -247,7 +270,9 @@ module cfl_alloc_prog
       gid_free_r   <= '1;
       gid_count_r  <= GID_COUNT_W'(GIDS);
       prog_valid_r <= 1'b0;
+      credit_r     <= '1;
     end else begin
+      credit_r <= (credit_r & ~credit_take) | i_prog_credit;
       if (start) begin
         turn_r <= (int'(pick) == STREAMS_USED - 1) ? '0 : pick + 1'b1;
       end
@@ -324,6 +349,32 @@ module cfl_alloc_prog
   a_pop_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_group_pop))
   else $error("cfl_alloc_prog: two groups popped in one cycle");
+
+  // Die credits
+  a_credit_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_prog_credit & credit_r) == '0)
+  else $error("cfl_alloc_prog: credit returned to a die that holds one");
+
+  a_credit_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> |(credit_r & record_die_hit))
+  else $error("cfl_alloc_prog: program group started on die %0d without its credit", o_record_die);
+
+  logic [DIES-1:0] beat_die_hit;
+
+  always_comb begin
+    for (int die = 0; die < DIES; die++) begin
+      beat_die_hit[die] = o_prog.die == DIE_W'(die);
+    end
+  end
+
+  a_credit_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_prog_valid |-> (credit_r & beat_die_hit) == '0)
+  else $error("cfl_alloc_prog: program beat for die %0d outside a credit", o_prog.die);
+
+  a_credit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prog_valid |-> i_prog_ready)
+  else $error("cfl_alloc_prog: credited program beat for die %0d not taken", o_prog.die);
 
   a_prog_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

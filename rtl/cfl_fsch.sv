@@ -60,16 +60,17 @@ module cfl_fsch
     output logic      o_srd_done_valid,
     output srd_done_t o_srd_done,
 
-    input  logic        i_prog_valid,
-    output logic        o_prog_ready,
-    input  prog_req_t   i_prog,
-    output logic        o_prog_evt_valid,
-    output prog_evt_t   o_prog_evt,
-    input  logic        i_erase_valid,
-    output logic        o_erase_ready,
-    input  erase_req_t  i_erase,
-    output logic        o_erase_done_valid,
-    output erase_done_t o_erase_done,
+    input  logic                   i_prog_valid,
+    output logic                   o_prog_ready,
+    input  prog_req_t              i_prog,
+    output logic        [DIES-1:0] o_prog_credit,
+    output logic                   o_prog_evt_valid,
+    output prog_evt_t              o_prog_evt,
+    input  logic                   i_erase_valid,
+    output logic                   o_erase_ready,
+    input  erase_req_t             i_erase,
+    output logic                   o_erase_done_valid,
+    output erase_done_t            o_erase_done,
 
     output logic o_evt_unknown,
     output logic o_evt_stale
@@ -445,6 +446,21 @@ module cfl_fsch
     end
   end
 
+  // Return a die's program credit once its queue has given up the last beat
+  logic [DIES-1:0] prog_credit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prog_credit_r <= '0;
+    end else begin
+      for (int die = 0; die < DIES; die++) begin
+        prog_credit_r[die] <= die_take[die] && (cur_beat.op == FOP_PROGRAM) && cur_beat.last;
+      end
+    end
+  end
+
+  assign o_prog_credit = prog_credit_r;
+
   assign o_fdesc_valid = fdesc_valid_r;
   assign o_fdesc = fdesc_r;
 
@@ -565,6 +581,41 @@ module cfl_fsch
     end
   end
 
+  // Follow each die's program group from its first beat to its credit
+  logic [DIES-1:0] group_held_r;
+  logic [DIES-1:0] seq_seen_r;
+  logic [DIES-1:0][SEQ_W-1:0] seq_last_r;
+  logic [SEQ_W-1:0] seq_step;
+  logic [SEQ_W-1:0] seq_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_held_r <= '0;
+      seq_seen_r   <= '0;
+    end else begin
+      for (int die = 0; die < DIES; die++) begin
+        if (prog_accept && prog_die_hit[die] && i_prog.plane == '0) begin
+          group_held_r[die] <= 1'b1;
+          seq_seen_r[die]   <= 1'b1;
+          seq_last_r[die]   <= i_prog.seq;
+        end else if (o_prog_credit[die]) begin
+          group_held_r[die] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    seq_last = '0;
+    for (int die = 0; die < DIES; die++) begin
+      if (prog_die_hit[die]) begin
+        seq_last = seq_last_r[die];
+      end
+    end
+  end
+
+  assign seq_step = i_prog.seq - seq_last;
+
   // Check the out-of-band tags of program data
   logic prog_oob_legal;
 
@@ -638,6 +689,17 @@ module cfl_fsch
   assert property (p_held(i_srd_valid, o_srd_ready, i_srd));
   a_prog_stable :
   assert property (p_held(i_prog_valid, o_prog_ready, i_prog));
+  a_prog_one_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prog_accept && i_prog.plane == '0 |-> (group_held_r & prog_die_hit) == '0);
+  a_prog_credit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_prog_credit & ~group_held_r) == '0);
+  a_prog_credit_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prog_valid |-> o_prog_ready);
+  a_prog_seq_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prog_accept && i_prog.plane == '0 && (seq_seen_r & prog_die_hit) != '0 |->
+      seq_step != '0 && !seq_step[SEQ_W-1]);
   a_erase_stable :
   assert property (p_held(i_erase_valid, o_erase_ready, i_erase));
   a_hrd_address :

@@ -137,6 +137,7 @@ module cfl_top
   logic                          prog_valid;
   logic                          prog_ready;
   prog_req_t                     prog;
+  logic        [       DIES-1:0] prog_credit;
   logic                          prog_evt_valid;
   prog_evt_t                     prog_evt;
   logic                          erase_valid;
@@ -513,6 +514,7 @@ module cfl_top
       .o_prog_valid          (prog_valid),
       .i_prog_ready          (prog_ready),
       .o_prog                (prog),
+      .i_prog_credit         (prog_credit),
       .i_prog_evt_valid      (prog_evt_valid),
       .i_prog_evt            (prog_evt),
       .o_erase_valid         (erase_valid),
@@ -609,6 +611,7 @@ module cfl_top
       .i_prog_valid      (prog_valid),
       .o_prog_ready      (prog_ready),
       .i_prog            (prog),
+      .o_prog_credit     (prog_credit),
       .o_prog_evt_valid  (prog_evt_valid),
       .o_prog_evt        (prog_evt),
       .i_erase_valid     (erase_valid),
