@@ -50,7 +50,10 @@ rtl/cfl_gc_freelist.sv
 rtl/cfl_gc_bank.sv
 rtl/cfl_gc_check.sv
 rtl/cfl_gc_read.sv
+rtl/cfl_gc_commit.sv
 rtl/cfl_gc_pend.sv
+rtl/cfl_gc_walk.sv
+rtl/cfl_gc_release.sv
 rtl/cfl_gc_engine.sv
 rtl/cfl_gc_tree.sv
 rtl/cfl_gc_walkq.sv

@@ -113,37 +113,18 @@ module cfl_gc_engine
   localparam int PLANE_BITS = $clog2(PLANES);
   localparam int DIE_BITS = $clog2(DIES);
   localparam int DIE_GROUP_UNITS = PLANES * UNITS_PER_PAGE;
-  localparam int RANGE_DEPTH = 2;
   localparam int BANKS = 2;
-  localparam int VICTIM_STATES = 8;
-  localparam int STATE_W = $clog2(VICTIM_STATES);
   localparam logic [KIND_W-1:0] KIND_WEAR = KIND_W'(1);
   localparam logic [KIND_W-1:0] KIND_RETIRE = KIND_W'(2);
 
-  typedef enum logic [STATE_W-1:0] {
-    V_IDLE,
-    V_RUN,
-    V_QUERY,
-    V_ANSWER,
-    V_CLEAR,
-    V_FLIP,
-    V_DRAIN,
-    V_RELEASE
-  } victim_state_e;
-
   // Victim
-  victim_state_e state_r;
-  victim_state_e state_nxt;
   logic accept;
   logic [SB_W-1:0] sb_r;
   logic [KIND_W-1:0] kind_r;
   logic quiet;
-  logic answer;
-  logic answer_empty;
-  logic retire_r;
-  logic done_r;
-  logic clear_r;
   logic sweep_done;
+  logic release_idle;
+  logic running;
 
   // Summary groups
   logic [GROUP_CNT_W-1:0] group_next_r;
@@ -179,23 +160,9 @@ module cfl_gc_engine
   logic [BANKS-1:0] bank_scan_done;
 
   // Walks
-  logic range_push;
-  logic [2*PPN_W-1:0] range_push_data;
-  logic range_empty;
-  logic range_full;
-  // FIFO outputs left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RANGE_DEPTH+1)-1:0] range_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [2*PPN_W-1:0] range_head;
-  logic range_pop;
-  logic gen_valid_r;
-  logic [PPN_W-1:0] gen_pp_r;
-  logic [PPN_W-1:0] gen_end_r;
-  logic gen_skip;
-  logic gen_step;
-  logic [RETIRE_FAILS-1:0] fail_valid_r;
-  logic [RETIRE_FAILS-1:0][DGROUP_W-1:0] fail_group_r;
+  logic walk_idle;
+  logic walk_valid;
+  logic [PPN_W-1:0] walk_pp;
   logic walk_ready;
 
   // Between the parts
@@ -252,7 +219,6 @@ module cfl_gc_engine
   logic [GC_SLOT_W-1:0] slot_free;
   logic check_idle;
   logic walk_lost;
-  logic walk_lost_r;
   logic read_idle;
   logic read_slot_wait;
   logic read_drained;
@@ -279,21 +245,11 @@ module cfl_gc_engine
     return {GROUP_W'(group), K_W'(SUMMARY_WORDS - 1)};
   endfunction
 
-  // Find the plane page past the end of a summary group
-  function automatic logic [PPN_W-1:0] group_end(input logic [GROUP_W-1:0] group);
-    logic [PPN_W:0] next_start;
-    next_start = {1'b0, group, PP_W'(0)} + (PPN_W + 1)'(SUMMARY_WORDS / UNITS_PER_PAGE);
-    if (int'(next_start) > UNITS_PER_SB / UNITS_PER_PAGE) begin
-      return PPN_W'(UNITS_PER_SB / UNITS_PER_PAGE);
-    end
-    return next_start[PPN_W-1:0];
-  endfunction
-
   assign sweep_done = (&bank_sweep_done) && pend_sweep_done;
   assign o_sweep_done = sweep_done;
 
   // Take a victim
-  assign o_victim_ready = (state_r == V_IDLE) && sweep_done;
+  assign o_victim_ready = release_idle && sweep_done;
   assign accept = i_victim_valid && o_victim_ready;
 
   always_ff @(posedge i_clk) begin
@@ -308,7 +264,7 @@ module cfl_gc_engine
 
   // Read summaries in group order into alternate banks
   assign load_bank = group_next_r[0];
-  assign load = (state_r == V_RUN) && (kind_r != KIND_RETIRE) &&
+  assign load = running && (kind_r != KIND_RETIRE) &&
       (int'(group_next_r) < GROUPS) && bank_idle[load_bank] && group_idle[load_bank] &&
       !srd_valid_r;
 
@@ -429,86 +385,27 @@ module cfl_gc_engine
 
   // Walk whole plane pages of a retired superblock or of a group whose
   // summary could not be read
-  always_comb begin
-    range_push = 1'b0;
-    range_push_data = '0;
-    bank_failed_taken = '0;
-    if (accept && (i_victim_kind == KIND_RETIRE)) begin
-      range_push = (i_victim_end != '0);
-      range_push_data = {PPN_W'(0), i_victim_end[OFFSET_W-1:UNIT_W]};
-    end else if (!range_full && bank_failed[0]) begin
-      range_push = 1'b1;
-      bank_failed_taken[0] = 1'b1;
-      range_push_data = {bank_group_r[0], PP_W'(0), group_end(bank_group_r[0])};
-    end else if (!range_full && bank_failed[1]) begin
-      range_push = 1'b1;
-      bank_failed_taken[1] = 1'b1;
-      range_push_data = {bank_group_r[1], PP_W'(0), group_end(bank_group_r[1])};
-    end
-  end
-
-  cfl_fifo #(
-      .DEPTH(RANGE_DEPTH),
-      .WIDTH(2 * PPN_W)
-  ) u_ranges (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (range_push),
-      .i_push_data(range_push_data),
-      .i_pop      (range_pop),
-      .o_head     (range_head),
-      .o_empty    (range_empty),
-      .o_full     (range_full),
-      .o_count    (range_count)
+  cfl_gc_walk #(
+      .DIES  (DIES),
+      .PLANES(PLANES),
+      .PAGES (PAGES)
+  ) u_walk (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_idle             (walk_idle),
+      .i_accept           (accept),
+      .i_retire           (i_victim_kind == KIND_RETIRE),
+      .i_victim_end       (i_victim_end),
+      .i_retire_fail_valid(i_retire_fail_valid),
+      .i_retire_fail_group(i_retire_fail_group),
+      .i_bank_failed      (bank_failed),
+      .o_bank_failed_taken(bank_failed_taken),
+      .i_bank_group       (bank_group_r),
+      .o_walk_valid       (walk_valid),
+      .i_walk_ready       (walk_ready),
+      .o_walk_pp          (walk_pp)
   );
 
-  assign range_pop = !gen_valid_r && !range_empty;
-
-  // Keep the die groups whose program failed in a retire victim. The walk
-  // steps over their plane pages without reading them.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fail_valid_r <= '0;
-    end else if (accept) begin
-      fail_valid_r <= (i_victim_kind == KIND_RETIRE) ? i_retire_fail_valid : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      fail_group_r <= i_retire_fail_group;
-    end
-  end
-
-  always_comb begin
-    gen_skip = 1'b0;
-    for (int index = 0; index < RETIRE_FAILS; index++) begin
-      if (fail_valid_r[index] && (DGROUP_W'(gen_pp_r >> PLANE_BITS) == fail_group_r[index])) begin
-        gen_skip = gen_valid_r;
-      end
-    end
-  end
-
-  assign gen_step = gen_valid_r && (walk_ready || gen_skip);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_valid_r <= 1'b0;
-    end else if (range_pop) begin
-      gen_valid_r <= 1'b1;
-    end else if (gen_step && ((gen_pp_r + 1'b1) == gen_end_r)) begin
-      gen_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (range_pop) begin
-      gen_pp_r  <= range_head[2*PPN_W-1-:PPN_W];
-      gen_end_r <= range_head[PPN_W-1:0];
-    end else if (gen_step) begin
-      gen_pp_r <= gen_pp_r + 1'b1;
-    end
-  end
 
   cfl_gc_check u_check (
       .i_clk            (i_clk),
@@ -576,9 +473,9 @@ module cfl_gc_engine
       .i_page_index     (bank_page_index[scan_bank_r]),
       .i_page_mask      (bank_page_mask[scan_bank_r]),
       .i_page_lba       (bank_page_lba[scan_bank_r]),
-      .i_walk_valid     (gen_valid_r && !gen_skip),
+      .i_walk_valid     (walk_valid),
       .o_walk_ready     (walk_ready),
-      .i_walk_ppa       (offset_ppa(sb_r, {gen_pp_r, UNIT_W'(0)})),
+      .i_walk_ppa       (offset_ppa(sb_r, {walk_pp, UNIT_W'(0)})),
       .i_reread_valid   (reread_valid),
       .o_reread_ready   (reread_ready),
       .i_reread_tag     (reread_tag),
@@ -677,93 +574,37 @@ module cfl_gc_engine
 
   // Detect the end of the victim's work
   assign quiet = (&bank_idle) && ((kind_r == KIND_RETIRE) || (int'(group_next_r) == GROUPS)) &&
-      range_empty && !gen_valid_r && !srd_valid_r && check_idle && read_idle && pend_idle;
+      walk_idle && !srd_valid_r && check_idle && read_idle && pend_idle;
 
-  // Ask for the count once every CAS is answered, judge it, flip the read
-  // epoch, let the old epoch drain and release
-  assign answer = (state_r == V_ANSWER) && i_vanswer_valid && (i_vanswer_sb == sb_r);
-  assign answer_empty = i_vanswer_count == '0;
-
-  always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      V_IDLE: begin
-        if (accept) begin
-          state_nxt = V_RUN;
-        end
-      end
-      V_RUN: begin
-        if (quiet) begin
-          state_nxt = V_QUERY;
-        end
-      end
-      V_QUERY: begin
-        if (i_vquery_ready) begin
-          state_nxt = V_ANSWER;
-        end
-      end
-      V_ANSWER: begin
-        if (answer) begin
-          if (!answer_empty && i_map_loss && !walk_lost_r) begin
-            state_nxt = V_CLEAR;
-          end else begin
-            state_nxt = V_FLIP;
-          end
-        end
-      end
-      V_CLEAR: begin
-        state_nxt = V_FLIP;
-      end
-      V_FLIP: begin
-        if (i_eflip_ready) begin
-          state_nxt = V_DRAIN;
-        end
-      end
-      V_DRAIN: begin
-        if (i_old_epoch_empty) begin
-          state_nxt = V_RELEASE;
-        end
-      end
-      default: begin
-        if (i_release_ready) begin
-          state_nxt = V_IDLE;
-        end
-      end
-    endcase
-  end
-
-  // A count left after a walked unit could not be read may be that unit,
-  // whose LBA is unknown. The victim is then retired rather than erased, even
-  // under map loss, so later reads of the unit fail as media errors. Any
-  // other count left without map loss is a design error and also retires.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= V_IDLE;
-      retire_r <= 1'b0;
-      done_r <= 1'b0;
-      walk_lost_r <= 1'b0;
-      clear_r <= 1'b0;
-    end else begin
-      state_r <= state_nxt;
-      if (accept) begin
-        retire_r <= (i_victim_kind == KIND_RETIRE);
-      end else if (answer && !answer_empty && (walk_lost_r || !i_map_loss)) begin
-        retire_r <= 1'b1;
-      end
-      done_r <= (state_r == V_RELEASE) && i_release_ready;
-      if (accept) begin
-        walk_lost_r <= 1'b0;
-      end else if (walk_lost) begin
-        walk_lost_r <= 1'b1;
-      end
-      clear_r <= (state_r == V_ANSWER) && (state_nxt == V_CLEAR);
-    end
-  end
-
-  assign o_vquery_valid = (state_r == V_QUERY);
-  assign o_vquery_sb = sb_r;
-
-  assign o_engine_busy = (state_r != V_IDLE);
+  cfl_gc_release u_release (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .o_idle                (release_idle),
+      .o_running             (running),
+      .o_victim_done         (o_victim_done),
+      .o_engine_busy         (o_engine_busy),
+      .i_accept              (accept),
+      .i_retire              (i_victim_kind == KIND_RETIRE),
+      .i_sb                  (sb_r),
+      .i_quiet               (quiet),
+      .i_walk_lost           (walk_lost),
+      .i_map_loss            (i_map_loss),
+      .o_vquery_valid        (o_vquery_valid),
+      .i_vquery_ready        (i_vquery_ready),
+      .o_vquery_sb           (o_vquery_sb),
+      .i_vanswer_valid       (i_vanswer_valid),
+      .i_vanswer_sb          (i_vanswer_sb),
+      .i_vanswer_count       (i_vanswer_count),
+      .o_eflip_valid         (o_eflip_valid),
+      .i_eflip_ready         (i_eflip_ready),
+      .i_old_epoch_empty     (i_old_epoch_empty),
+      .o_release_valid       (o_release_valid),
+      .i_release_ready       (i_release_ready),
+      .o_release             (o_release),
+      .o_clear_count_valid   (o_clear_count_valid),
+      .o_clear_count_sb      (o_clear_count_sb),
+      .o_evt_map_loss_cleared(o_evt_map_loss_cleared)
+  );
 
   // Ask for the open GC die groups to be padded once the victim can move on
   // only when its relocations are programmed, because nothing else may fill
@@ -774,19 +615,11 @@ module cfl_gc_engine
     if (!i_rst_n) begin
       o_gc_pad <= 1'b0;
     end else begin
-      o_gc_pad <= (state_r == V_RUN) && pend_reloc_idle && (read_slot_wait || (read_drained &&
+      o_gc_pad <= running && pend_reloc_idle && (read_slot_wait || (read_drained &&
           (&bank_idle) && ((kind_r == KIND_RETIRE) || (int'(group_next_r) == GROUPS) ||
-          !group_idle[load_bank]) && range_empty && !gen_valid_r && !srd_valid_r && check_idle));
+          !group_idle[load_bank]) && walk_idle && !srd_valid_r && check_idle));
     end
   end
-  assign o_victim_done = done_r;
-  assign o_eflip_valid = (state_r == V_FLIP);
-  assign o_release_valid = (state_r == V_RELEASE);
-  assign o_release.sb = sb_r;
-  assign o_release.retire = retire_r;
-  assign o_clear_count_valid = clear_r;
-  assign o_clear_count_sb = sb_r;
-  assign o_evt_map_loss_cleared = clear_r;
 
 `ifndef SYNTHESIS
   if ((DIES != 2 ** DIE_BITS) || (PLANES != 2 ** PLANE_BITS) || (GROUPS > 2 ** GROUP_W)) begin : g_bad_geometry
@@ -824,10 +657,6 @@ module cfl_gc_engine
   )) == '0)
   else $error("cfl_gc_engine: failed die group past the retire walk end %0d", i_victim_end);
 
-  a_walk_skips_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_ready |-> !gen_skip)
-  else $error("cfl_gc_engine: walk read of failed die group at plane page %0d", gen_pp_r);
-
   a_victim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_victim_valid && !o_victim_ready |=> i_victim_valid &&
@@ -843,59 +672,11 @@ module cfl_gc_engine
   ))
   else $error("cfl_gc_engine: summary read changed before it was taken");
 
-  a_release_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid && !i_release_ready |=> o_release_valid && $stable(
-      o_release
-  ))
-  else $error("cfl_gc_engine: release changed before it was taken");
-
-  a_eflip_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_eflip_valid && !i_eflip_ready |=> o_eflip_valid)
-  else $error("cfl_gc_engine: epoch flip dropped before it was taken");
-
-  a_vquery_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vquery_valid && !i_vquery_ready |=> o_vquery_valid && $stable(
-      o_vquery_sb
-  ))
-  else $error("cfl_gc_engine: count query dropped before it was taken");
-
-  a_vanswer_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vanswer_valid |-> (state_r == V_ANSWER) && (i_vanswer_sb == sb_r))
-  else $error("cfl_gc_engine: count answer for superblock %0d with no query", i_vanswer_sb);
-
-  // Once every unit is answered and every forced page has moved, only map
-  // loss or an unreadable walked unit can leave a count
-  a_count_explained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && !answer_empty |-> i_map_loss || walk_lost_r)
-  else
-    $error(
-        "cfl_gc_engine: victim %0d keeps %0d units with every unit answered", sb_r, i_vanswer_count
-    );
-
-  // A victim with a count and no map loss is never erased
-  a_erase_only_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && !answer_empty && !(i_map_loss && !walk_lost_r) |=> retire_r)
-  else $error("cfl_gc_engine: victim %0d would be erased with units left", sb_r);
-
-  a_release_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |-> quiet)
-  else $error("cfl_gc_engine: victim %0d released with work left", sb_r);
-
   a_summary_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_gsum_valid && sweep_done |-> (bank_beat != '0))
   else $error("cfl_gc_engine: summary beat for metadata slot %0d", i_gsum_mslot);
 
-  a_quiet_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != V_IDLE) && (state_r != V_RUN) |-> quiet)
-  else $error("cfl_gc_engine: work appeared after the victim went quiet");
 `endif
 
 endmodule
