@@ -53,6 +53,10 @@ $(LINT_SLANG): lint-slang-%:
 
 BENCHES := top map map4 sha hmap nohm groups
 
+# Assertion checkers shared with the formal proofs, bound into the benches
+# that hold the whole block
+CHECKER_SOURCES := $(wildcard dv/checkers/*.sv)
+
 # Collector cases that need superblocks of more than one summary group
 groups_DIR := dv/tests
 groups_MODULES := test_gc_mutants
@@ -65,7 +69,7 @@ top_DIR := dv/tests
 top_MODULES := $(filter-out test_map4_% test_nohm_% $(groups_MODULES),$(sort $(basename $(notdir $(wildcard $(top_DIR)/test_*.py)))))
 top_TOPLEVEL ?= cfl_top
 top_DUT ?= cfl_top
-top_SOURCES ?= $(SOURCES) $(wildcard dv/tb/*.sv)
+top_SOURCES ?= $(SOURCES) $(CHECKER_SOURCES) $(wildcard dv/tb/*.sv)
 top_PARAMS ?= $(PARAMS_test)
 
 map_DIR := dv/map_tb

@@ -153,63 +153,35 @@ module cfl_fsch_dieq_props
     end
   end
 
-  // Keep the skip counts of the specification, which stop at the largest value
-  localparam logic [AGING_W-1:0] SKIP_MAX = '1;
+  // Check the skip counts and the class choice against the aging rule
+  logic planned_r;
 
-  logic [CLASSES-1:0][AGING_W-1:0] skip_r;
-  logic [CLASSES-1:0]              waiting;
-  logic [CLASSES-1:0]              aged;
-  logic [CLASS_W-1:0]              choice;
-  logic [CLASS_W-1:0]              choice_r;
-  logic                            aged_any;
-  logic                            planned_r;
-
-  assign waiting = u_dut.waiting;
   assign granted_class = (class_index == CLASS_W'(CLASS_SREAD)) ? CLASS_W'(CLASS_GREAD) : class_index;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skip_r <= '0;
-    end else begin
-      for (int class_number = 0; class_number < CLASSES; class_number++) begin
-        if (!waiting[class_number] || (i_grant && granted_class == CLASS_W'(class_number))) begin
-          skip_r[class_number] <= '0;
-        end else if (i_grant && skip_r[class_number] != SKIP_MAX) begin
-          skip_r[class_number] <= skip_r[class_number] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Choose the aged class with the largest count, ties and unaged work by class order
-  always_comb begin
-    aged_any = 1'b0;
-    for (int class_number = 0; class_number < CLASSES; class_number++) begin
-      aged[class_number] = waiting[class_number] && skip_r[class_number] >= limit_r;
-      aged_any = aged_any || aged[class_number];
-    end
-    choice = '0;
-    for (int class_number = CLASSES - 1; class_number >= 0; class_number--) begin
-      if (aged_any ? aged[class_number] && (skip_r[class_number] >= skip_r[choice] || !aged[choice])
-                   : waiting[class_number]) begin
-        choice = CLASS_W'(class_number);
-      end
-    end
-  end
+  cfl_fsch_dieq_aging #(
+      .CLASSES(CLASSES),
+      .CLASS_W(CLASS_W),
+      .AGING_W(AGING_W)
+  ) u_aging (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_aging_limit(limit_r),
+      .i_waiting    (u_dut.waiting),
+      .i_grant      (i_grant),
+      .i_grant_class(granted_class),
+      .i_skip       (u_dut.skip_r)
+  );
 
   always_ff @(posedge i_clk) begin
-    choice_r  <= choice;
     planned_r <= i_rst_n && !busy_r && !i_grant;
   end
 
-  // A grant takes the class chosen in the cycle before it, and the counts
-  // follow the rule
+  // Follow the die's busy state, and check that a plan made while the die
+  // was free takes the class that the rule chose in the cycle before it
   always_comb begin
     if (started_r && i_rst_n) begin
-      assert (!i_grant || granted_class == choice_r);
-      assert (skip_r == u_dut.skip_r);
       assert (busy_r == u_dut.busy_r);
-      assert (!(planned_r && u_dut.plan_valid_r) || u_dut.plan_class_r == choice_r);
+      assert (!(planned_r && u_dut.plan_valid_r) || u_dut.plan_class_r == u_aging.choice_r);
     end
   end
 

@@ -698,57 +698,6 @@ module cfl_fsch_dieq
       i_grant && plan_class_r == CLASS_W'(CLASS_PROG) |-> !pr_empty);
   a_group_depth :
   assert property (@(posedge i_clk) PROG_DEPTH >= PLANES);
-
-  // Keep the skip counts by the class rule and choose as the rule says, aged
-  // classes by largest count, ties and unaged work by class order
-  localparam logic [SKIP_W-1:0] SKIP_MAX = '1;
-
-  logic [CLASSES-1:0][SKIP_W-1:0] rule_skip_r;
-  logic [CLASSES-1:0] rule_aged;
-  logic rule_aged_any;
-  logic [CLASS_W-1:0] rule_choice;
-  logic [CLASS_W-1:0] rule_choice_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rule_skip_r <= '0;
-    end else begin
-      for (int class_index = 0; class_index < CLASSES; class_index++) begin
-        if (!waiting[class_index] || (i_grant && plan_class_r == CLASS_W'(class_index))) begin
-          rule_skip_r[class_index] <= '0;
-        end else if (i_grant && rule_skip_r[class_index] != SKIP_MAX) begin
-          rule_skip_r[class_index] <= rule_skip_r[class_index] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rule_aged_any = 1'b0;
-    for (int class_index = 0; class_index < CLASSES; class_index++) begin
-      rule_aged[class_index] = waiting[class_index] && (rule_skip_r[class_index] >= i_aging_limit);
-      rule_aged_any = rule_aged_any || rule_aged[class_index];
-    end
-    rule_choice = '0;
-    for (int class_index = CLASSES - 1; class_index >= 0; class_index--) begin
-      if (rule_aged_any ? rule_aged[class_index]
-              && ((rule_skip_r[class_index] >= rule_skip_r[rule_choice]) || !rule_aged[rule_choice])
-          : waiting[class_index]) begin
-        rule_choice = CLASS_W'(class_index);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rule_choice_r <= rule_choice;
-  end
-
-  a_skip_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r == rule_skip_r);
-  a_class_choice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant && $past(
-      i_rst_n
-  ) |-> plan_class_r == rule_choice_r);
 `endif
 
 endmodule
