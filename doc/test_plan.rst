@@ -816,11 +816,14 @@ Formal proofs
 ``make formal`` runs SymbiYosys on four units at small sizes, and ``make
 ci`` includes it. Each proof is a property module in ``formal/`` that
 instantiates the unit, constrains its inputs to what the interface rules
-allow, and checks the property with immediate assertions. The ``.sby`` file
-reads the whole ``rtl/cfl.f`` list, so a proof follows its unit when files
-are added or split. Every task has a limit of 300 seconds, and a task that
-fails, stays undecided or runs out of time fails the target. The four proofs
-take under half a minute when run one after another.
+allow, and checks the property with immediate assertions. The die queue's
+proof instead takes its two properties from the checker
+``cfl_fsch_dieq_aging`` in ``dv/checkers``, which holds the aging rule's
+skip counts and class choice once for the proof and the simulators. The
+``.sby`` file reads the whole ``rtl/cfl.f`` list, so a proof follows its
+unit when files are added or split. Every task has a limit of 300 seconds,
+and a task that fails, stays undecided or runs out of time fails the target.
+The four proofs take under half a minute when run one after another.
 
 =================== =============================== ====================== =================== ==================== =================
 Unit                Property                        Sizes                  Mode                Depth                Assertions in simulation
@@ -845,9 +848,11 @@ Unit                Property                        Sizes                  Mode 
                     OK only after 4,096 beats
 =================== =============================== ====================== =================== ==================== ========================
 
-The assertions in the last column sit at the end of each unit's module and
-run in every simulation of the top bench, on both simulators. The
-testbench's HMAC check of every export beat covers the MAC in simulation.
+The assertions in the last column sit at the end of each unit's module,
+except those of the die queue, which ``dv/checkers/cfl_checker_bind.sv``
+binds into every die queue. All of them run in every simulation of the top
+bench, on both simulators. The testbench's HMAC check of every export beat
+covers the MAC in simulation.
 
 The environments follow the specification, with these choices:
 
