@@ -23,7 +23,10 @@ include tools/tools.mk
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap cfl_gc
 
-ci: lint test elab formal coverage $(if $(strip $(MUTANT_UNITS)),mutants-ci)
+# Start the mutants and the test runs, longest first, ahead of the short
+# targets, because make -j starts prerequisites in the order they are listed
+# and the Verilator run of test_gc_steady alone takes most of the CI time
+ci: $(if $(strip $(MUTANT_UNITS)),mutants-ci) test coverage formal lint elab
 
 clean:
 	rm -rf $(BUILD)
@@ -117,11 +120,12 @@ SIMS ?= $(SIM) verilator
 # to keep CI near half an hour, while test_hmap_basic and test_hmap_fallback run
 # on both. They run on the first simulator, except those of LAST_SIM_ONLY, which
 # run on Verilator instead whenever it is the last of SIMS, so that coverage
-# reaches the collector and the key rotation.
+# reaches the collector, the key rotation and a program failure in each stream.
 FIRST_SIM_ONLY ?= test_gc_% test_map4_% test_write_target test_hmap_gc test_hmap_race \
   test_hmap_random test_hmap_reset test_hmap_rotate test_hmap_slots test_hmap_targets \
   test_hmap_unmap test_hmap_unit
-LAST_SIM_ONLY ?= test_gc_steady test_hmap_rotate test_hmap_unit
+LAST_SIM_ONLY ?= test_gc_steady test_gc_cold_fail test_gc_stream_fails test_hmap_rotate \
+  test_hmap_unit
 one_sim_of = $(or $(if $(filter $(LAST_SIM_ONLY),$(1)),$(filter verilator,$(lastword $(SIMS)))),$(firstword $(SIMS)))
 sims_of = $(if $(filter $(FIRST_SIM_ONLY) $(LAST_SIM_ONLY),$(1)),$(call one_sim_of,$(1)),$(SIMS))
 SEED ?= 1
@@ -186,7 +190,13 @@ $(foreach bench,$(BENCHES),$(foreach run,$(call bench_runs,$(bench)),$(eval $(ca
 # Refuse a bench without test modules unless TESTS picks the modules
 EMPTY_BENCHES := $(strip $(if $(filter file,$(origin TESTS)),$(foreach bench,$(BENCHES),$(if $($(bench)_MODULES),,$(bench)))))
 
-test: test-model $(TESTS)
+# Start the runs of one simulator first, Verilator's before the rest, because
+# they are the long ones
+LONG_RUNS = $(foreach module,$(LAST_SIM_ONLY),$(filter $(module),$(TESTS))) \
+  $(filter $(FIRST_SIM_ONLY),$(filter-out $(LAST_SIM_ONLY),$(TESTS)))
+TEST_ORDER = $(LONG_RUNS) test-model $(filter-out $(LONG_RUNS),$(TESTS))
+
+test: $(TEST_ORDER)
 	@$(if $(EMPTY_BENCHES),echo "no test modules in bench: $(EMPTY_BENCHES)"; exit 1)
 	@$(PYTHON) dv/check_results.py --summary $(call run_dirs,$(TESTS))
 
@@ -217,6 +227,11 @@ run-dirs:
 # Block and branch points come from --coverage-line and the cover points of the
 # testbench's bind file from --coverage-user. COVERAGE=0 builds without them.
 COVERAGE ?= 1
+
+# Compile with jobs of its own rather than the parent's job slots, because in
+# CI the simulations hold every slot for many minutes and the longest run
+# waits for this build
+VERILATOR_BUILD_JOBS ?= $(shell nproc)
 COVER_SOURCES := $(wildcard dv/cover/*.sv)
 VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COVER_SOURCES))
 VERILATOR_TEST_FLAGS := --assert --x-initial unique --x-assign unique -Wno-fatal --timescale 1ns/1ps \
@@ -230,7 +245,7 @@ $(BENCHES:%=verilator-%): verilator-%:
 	  --vpi --public-flat-rw --prefix Vtop -o Vtop $(VERILATOR_TEST_FLAGS) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  rtl/lint.vlt $($*_SOURCES) $(addprefix -G,$($*_PARAMS)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp
-	$(MAKE) -s --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(shell nproc)) \
+	$(MAKE) -s --no-print-directory -j $(VERILATOR_BUILD_JOBS) \
 	  -C $(BUILD)/verilator/$*/obj -f Vtop.mk > $(BUILD)/verilator/$*/build.log
 
 # Formal proofs, one SymbiYosys file a unit, each run in its own folder.
@@ -289,8 +304,12 @@ UNITS ?=
 mutants:
 	bash dv/mutants/run.sh $(UNITS)
 
+# Within make ci the mutants share the machine with the test runs, which hold
+# all but one of the job slots, so they take half the cores
+CI_MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 mutants-ci:
-	bash dv/mutants/run.sh $(MUTANT_UNITS)
+	MUTANT_JOBS=$(or $(MUTANT_JOBS),$(if $(filter ci,$(or $(MAKECMDGOALS),ci)),$(CI_MUTANT_JOBS))) \
+	  bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 # Write amplification and pool level of the drive model at a geometry with the
 # product's map ratios, or at the test geometry on the write target's workload,
