@@ -481,6 +481,31 @@ Test                                                     Covers                 
                                                          die group before the first die group never issued
                                                          must be read by the walk, and the superblock is
                                                          retired and never erased
+``test_gc_stream_fails.gc_stream_program_fail``          64-unit writes in order until a host program of    Failures, Garbage         ``cp_prog_fail_gc``
+                                                         page 4 or above fails. The walk of its superblock  collection between units
+                                                         relocates units into the GC stream, and the first
+                                                         relocation program of page 1 or above fails.
+                                                         ``POOL`` must show both superblocks retired, and
+                                                         GC must have read units of each, before 500 units
+                                                         of random commands over the written LBAs and the
+                                                         final checks
+``test_gc_stream_fails.map_stream_program_fail``         Random commands over 16 LBAs in every segment, so  Failures, Placement       ``cp_prog_fail_map``
+                                                         that evictions write back map pages, until a map
+                                                         page program of page 1 or above fails. ``POOL``
+                                                         must show its superblock retired while the traffic
+                                                         goes on, before 500 more units and the final
+                                                         checks
+``test_gc_cold_fail.cold_stream_program_fail``           ``WL_LIMIT`` 0, ``WL_INTERVAL`` 1, ``GC_START`` 50 Failures, Garbage         ``cp_prog_fail_cold``,
+                                                         and ``GC_STOP`` 52. LBAs 0 to 2,043 are written    collection and pacing     ``cp_wear_move``
+                                                         once as cold data, and 2,048 LBAs from LBA 8,192
+                                                         are rewritten in 256-unit writes for up to 40
+                                                         rounds, until a relocation program of page 1 or
+                                                         above that carries cold data fails. Only a
+                                                         wear-leveling move relocates cold data, so that
+                                                         program belongs to the cold stream. ``POOL`` must
+                                                         show its superblock retired, and GC must have read
+                                                         units of it, before 500 more units of hot traffic
+                                                         and the final checks
 ``test_gc_retire.gc_retire_at_reserve``                  Thresholds at their reset values and 640 LBAs in   Failures, Garbage         M3
                                                          every segment written in order and then            collection and pacing
                                                          overwritten until the pool is at ``GC_START``,

@@ -20,11 +20,12 @@ HOT_ROUNDS = 40
 WL_LIMIT = 0
 WL_INTERVAL = 1
 GC_START = 50
+FAIL_PAGE = 1
 
 
 def cold_relocation(op):
-    """A program that relocates cold data, which only a wear-leveling move does."""
-    if not relocation_program(op):
+    """A relocation of cold data past the first page, which only a wear-leveling move makes."""
+    if not relocation_program(op) or op.beats[0].page < FAIL_PAGE:
         return False
     return any(beat.slots[unit].pool == POOL_GC and beat.oobs[unit].kind == OOB_DATA and
                beat.oobs[unit].lba < COLD_LBAS
@@ -79,6 +80,8 @@ async def cold_stream_program_fail(dut):
         hot = list(range(HOT_FIRST, HOT_FIRST + HOT_LBAS))
         await wait_retired(env, 1, hot)
         check_failed(env, [move.sb])
+        if move.sb not in observer.walked:
+            env.fail(f"superblock {move.sb} retired without a GC read of its units")
         await gc_traffic(env, hot, AFTER_UNITS, max_length=16)
         await env.finish()
         await env.check_superblock_counts()

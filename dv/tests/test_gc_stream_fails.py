@@ -72,7 +72,7 @@ async def gc_stream_program_fail(dut):
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def map_stream_program_fail(dut):
-    """A map page program fails, and its superblock is retired with its map pages kept."""
+    """A map page program fails, and its superblock is retired under traffic."""
     env = gc_env(dut, test_seed("map_stream_program_fail"), max_cycles=MAX_CYCLES,
                  backpressure=Backpressure.random(0.6), stall_cycles=60_000)
     await env.start()
