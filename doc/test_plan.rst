@@ -982,8 +982,11 @@ zeros for an address past their depth, which an assertion forbids.
 
 Verilator took 2.6 times as long as the first simulator for
 ``test_gc_steady`` (2,970 s against 1,147 s on a shared machine), so only
-the three modules of ``LAST_SIM_ONLY`` moved to it. Coverage itself added
-about 4% to a Verilator run (``test_reset-seed2``, 142 s against 137 s).
+the modules of ``LAST_SIM_ONLY`` moved to it: ``test_gc_steady``, the two
+key rotation modules, and the short failure cases of ``test_gc_stream_fails``
+and ``test_gc_cold_fail``, which took 454 s and 494 s on Verilator on a
+shared machine. Coverage itself added about 4% to a Verilator run
+(``test_reset-seed2``, 142 s against 137 s).
 
 Cover points
 ------------
@@ -993,12 +996,12 @@ into the units by ``dv/cover/cfl_cover_bind.sv``, so the RTL stays as it is.
 Most of them watch unit ports. ``make coverage`` fails when one of them is
 missed by every run.
 
-Four cover points are hit by no run of ``make coverage``, so the target
-fails on them. Only ``test_gc_failures`` fails programs of die groups other
-than host ones (a relocation and the first die group that carries a
-summary), and only ``test_gc_wear`` makes wear-leveling moves. Both run on
-the first simulator only, so these points are not measured, and it is not
-known whether any test fails a program of a cold or a map die group.
+The long modules that fail programs outside the host stream
+(``test_gc_failures``) and make wear-leveling moves (``test_gc_wear``) run
+on the first simulator only. The short cases of ``test_gc_stream_fails``
+and ``test_gc_cold_fail`` reach the same events on Verilator. The cold case
+fails a program that carries cold data, which only a wear-leveling move
+relocates, so it hits ``cp_wear_move`` as well.
 
 ============================== ============================================ ================= ==================================
 Cover point                    Event                                        Watched at        Hit in make coverage by
@@ -1017,15 +1020,16 @@ Cover point                    Event                                        Watc
 ``cp_fallback_disabled``       An HMREAD without the host-held map          ``cfl_csr``       ``test_nohm_host_map``
 ``cp_gc_cas_fail``             A relocation's CAS fails, because a host     ``cfl_csr``       ``test_regs``
                                write or unmap won
-``cp_prog_fail_host``          A program of a host die group fails          ``cfl_alloc``     ``test_regs``
-``cp_prog_fail_gc``            A program of a GC die group fails            ``cfl_alloc``     none
-``cp_prog_fail_cold``          A program of a cold die group fails          ``cfl_alloc``     none
-``cp_prog_fail_map``           A program of a map die group fails           ``cfl_alloc``     none
+``cp_prog_fail_host``          A program of a host die group fails          ``cfl_alloc``     ``test_regs``,
+                                                                                              ``test_gc_stream_fails``
+``cp_prog_fail_gc``            A program of a GC die group fails            ``cfl_alloc``     ``test_gc_stream_fails``
+``cp_prog_fail_cold``          A program of a cold die group fails          ``cfl_alloc``     ``test_gc_cold_fail``
+``cp_prog_fail_map``           A program of a map die group fails           ``cfl_alloc``     ``test_gc_stream_fails``
 ``cp_erase_fail``              An erase fails                               ``cfl_csr``       ``test_regs``
 ``cp_retired``                 A superblock is retired                      ``cfl_csr``       ``test_regs``
 ``cp_read_only_entry``         The block turns read-only                    ``cfl_csr``       ``test_regs``, ``test_illegal``
 ``cp_map_loss``                The map loss flag is set                     ``cfl_csr``       ``test_regs``, ``test_evict``
-``cp_wear_move``               Victim choice offers a wear-leveling victim  ``cfl_gc_select`` none
+``cp_wear_move``               Victim choice offers a wear-leveling victim  ``cfl_gc_select`` ``test_gc_cold_fail``
 ``cp_credit_holds_host``       The pacing credit holds the host with the    ``cfl_gc_pace``   ``test_regs``
                                pool above ``GC_LOW``
 ``cp_rotate_export_in_flight`` A key rotation is taken between the first    ``cfl_hmap``      ``test_hmap_unit``,
