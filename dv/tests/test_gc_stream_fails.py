@@ -15,7 +15,7 @@ HOST_FAIL_PAGE = 4
 RELOCATION_FAIL_PAGE = 1
 AFTER_UNITS = 500
 
-# Traffic over every segment, so that evictions write back map pages early
+# Working set in every segment, so that evictions write back map pages early
 MAP_PER_SEGMENT = 16
 MAP_UNIT_LIMIT = 6_000
 MAP_FAIL_PAGE = 1
@@ -51,7 +51,7 @@ async def gc_stream_program_fail(dut):
         await env.run(HOP_FLUSH)
         env.log.info("cycle %d: %d units written", env.cycle, lba)
 
-        # Both superblocks retire, each walked by GC reads of its programmed die groups
+        # Wait for both superblocks to be walked and retired
         await wait_retired(env, 1)
         if relocation.op is None:
             env.fail(f"the walk of the failed host superblock issued no relocation program "
@@ -62,7 +62,7 @@ async def gc_stream_program_fail(dut):
         if unwalked:
             env.fail(f"superblocks {unwalked} retired without a GC read of their units")
 
-        # Overwrite part of the data, then check everything
+        # Overwrite part of the data and check everything
         await gc_traffic(env, list(range(lba)), AFTER_UNITS)
         await finish(env)
     except Exception:
@@ -81,7 +81,7 @@ async def map_stream_program_fail(dut):
                                  op.beats[0].page >= MAP_FAIL_PAGE, "map page program")
         lbas = spread_lbas(env, MAP_PER_SEGMENT)
 
-        # Traffic over every segment until a map page program fails
+        # Run traffic over every segment until a map page program fails
         written = 0
         while map_page.op is None and written < MAP_UNIT_LIMIT:
             written += await gc_traffic(env, lbas, 200, report_every=0)
@@ -91,7 +91,7 @@ async def map_stream_program_fail(dut):
         env.log.info("cycle %d: %d units written, %d map pages programmed", env.cycle,
                      written, env.nand.counts["map"])
 
-        # The map superblock retires with traffic going on, then everything is checked
+        # Wait for the retirement under traffic, then check everything
         await wait_retired(env, 1, lbas)
         check_failed(env, [map_page.sb])
         kept = env.nand.map_page_counts()[map_page.sb]
