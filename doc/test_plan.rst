@@ -190,9 +190,11 @@ both simulators, except ``test_gc_*``, ``test_map4_*``,
 ``test_hmap_basic`` and ``test_hmap_fallback``, which run on one simulator
 only (``FIRST_SIM_ONLY``), because Verilator runs the GC tests several times
 slower and to keep CI near half an hour. That is the first simulator, except
-for ``test_gc_steady``, ``test_hmap_rotate`` and ``test_hmap_unit``
-(``LAST_SIM_ONLY``), which run on Verilator instead, because only Verilator
-measures coverage (see "Coverage" below). The groups bench is
+for ``test_gc_steady``, ``test_gc_stream_fails``, ``test_gc_cold_fail``,
+``test_hmap_rotate`` and ``test_hmap_unit`` (``LAST_SIM_ONLY``), which run
+on Verilator instead, because only Verilator measures coverage (see
+"Coverage" below). ``make ci`` starts these one-simulator runs first, and
+the mutants beside them. The groups bench is
 the test geometry with 128 pages a block and 32 superblocks, so that a
 superblock holds two summary groups. The host-held map's unit bench runs
 with behavioral HMAC pipes of a shorter latency unless ``HMAP_MAC=rtl``
