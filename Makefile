@@ -23,10 +23,19 @@ include tools/tools.mk
 # Units whose mutants run in CI
 MUTANT_UNITS ?= cfl_cmd cfl_map cfl_alloc cfl_fsch cfl_csr cfl_hmap cfl_gc
 
-# Start the mutants and the test runs, longest first, ahead of the short
-# targets, because make -j starts prerequisites in the order they are listed
-# and the Verilator run of test_gc_steady alone takes most of the CI time
-ci: $(if $(strip $(MUTANT_UNITS)),mutants-ci) test coverage formal lint elab
+# Build the Verilator models first, then start the mutants and the test runs,
+# longest first, ahead of the short targets. make -j starts prerequisites in
+# the order they are listed but fills a slot that a build frees with the next
+# run in that order, so a Verilator run that waited for its model would start
+# only once the long runs of the first simulator had ended.
+.PHONY: ci-checks
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory $(VERILATOR_BUILDS) || status=1; \
+	$(MAKE) --no-print-directory VERILATOR_BUILT=1 ci-checks || status=1; \
+	exit $$status
+
+ci-checks: $(if $(strip $(MUTANT_UNITS)),mutants-ci) test coverage formal lint elab
 
 clean:
 	rm -rf $(BUILD)
@@ -181,7 +190,7 @@ $(2): $(foreach sim,$(call sims_of,$(call module_of,$(2))),run-$(sim)-$(2))
 run-$(SIM)-$(2):
 	$$(call run_cocotb,$(1),$(2),$(SIM),$$(call sim_command,$$($(1)_SOURCES) $$(addprefix -G,$$($(1)_PARAMS)),$$($(1)_TOPLEVEL),$$(call seed_of,$(2)),$$($(1)_DUT)))
 
-run-verilator-$(2): verilator-$(1)
+run-verilator-$(2): $(if $(VERILATOR_BUILT),,verilator-$(1))
 	$$(call run_cocotb,$(1),$(2),verilator,$(BUILD)/verilator/$(1)/obj/Vtop +verilator+rand+reset+2 +verilator+seed+$$(call seed_of,$(2)) +verilator+coverage+file+$(abspath $(BUILD))/verilator/$(1)/$(2)/coverage.dat,COCOTB_TRUST_INERTIAL_WRITES=1)
 endef
 bench_runs = $($(1)_MODULES) $(filter $(addsuffix -seed%,$($(1)_MODULES)),$(SEED_RUNS))
@@ -189,6 +198,9 @@ $(foreach bench,$(BENCHES),$(foreach run,$(call bench_runs,$(bench)),$(eval $(ca
 
 # Refuse a bench without test modules unless TESTS picks the modules
 EMPTY_BENCHES := $(strip $(if $(filter file,$(origin TESTS)),$(foreach bench,$(BENCHES),$(if $($(bench)_MODULES),,$(bench)))))
+
+# Benches with a Verilator run among the selected ones
+VERILATOR_BUILDS = $(sort $(foreach run,$(TESTS),$(if $(filter verilator,$(call sims_of,$(call module_of,$(run)))),verilator-$(call bench_of,$(run)))))
 
 # Start the runs of one simulator first, Verilator's before the rest, because
 # they are the long ones
@@ -308,7 +320,7 @@ mutants:
 # all but one of the job slots, so they take half the cores
 CI_MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 mutants-ci:
-	MUTANT_JOBS=$(or $(MUTANT_JOBS),$(if $(filter ci,$(or $(MAKECMDGOALS),ci)),$(CI_MUTANT_JOBS))) \
+	MUTANT_JOBS=$(or $(MUTANT_JOBS),$(if $(filter ci ci-checks,$(or $(MAKECMDGOALS),ci)),$(CI_MUTANT_JOBS))) \
 	  bash dv/mutants/run.sh $(MUTANT_UNITS)
 
 # Write amplification and pool level of the drive model at a geometry with the

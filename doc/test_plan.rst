@@ -193,8 +193,8 @@ slower and to keep CI near half an hour. That is the first simulator, except
 for ``test_gc_steady``, ``test_gc_stream_fails``, ``test_gc_cold_fail``,
 ``test_hmap_rotate`` and ``test_hmap_unit`` (``LAST_SIM_ONLY``), which run
 on Verilator instead, because only Verilator measures coverage (see
-"Coverage" below). ``make ci`` starts these one-simulator runs first, and
-the mutants beside them. The groups bench is
+"Coverage" below). ``make ci`` builds the Verilator models first, then
+starts the mutants and these one-simulator runs ahead of the rest. The groups bench is
 the test geometry with 128 pages a block and 32 superblocks, so that a
 superblock holds two summary groups. The host-held map's unit bench runs
 with behavioral HMAC pipes of a shorter latency unless ``HMAP_MAC=rtl``
