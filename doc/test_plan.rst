@@ -852,7 +852,7 @@ unit when files are added or split. Every task has a limit of 300 seconds,
 and a task that fails, stays undecided or runs out of time fails the target.
 The four proofs take under half a minute when run one after another.
 
-=================== =============================== ====================== =================== ==================== =================
+=================== =============================== ====================== =================== ==================== ========================
 Unit                Property                        Sizes                  Mode                Depth                Assertions in simulation
 =================== =============================== ====================== =================== ==================== ========================
 ``cfl_fsch_idfree`` An operation ID goes out only   ``COUNT`` 4 and 3,     prove (abc pdr)     unbounded            ``a_alloc_is_free``,
