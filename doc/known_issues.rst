@@ -12,76 +12,43 @@ The test cases below fail on the current design. They stay in the suite,
 and ``make test`` reports them apart from the other failures, so that they
 do not fail the run.
 
-* ``test_gc_race.gc_race``: the test passes its 2,500,000-cycle watchdog
-  with the design still making progress. GC starts with eight superblocks
-  used, so it runs without a break and its victims are nearly fully live.
-  The run is bound by the metadata output stream, which moves a beat in
-  about 54% of the cycles because the testbench takes one in 60%, and which
-  carries about 200 map writebacks in each 100,000 cycles. Host commands
-  wait on map misses, and the racing commands take most of what the stream
-  allows, because the racer may use all 32 tags while the traffic generator
-  keeps fewer than 20 commands in flight. A change that made host pads wait
-  512 cycles for host units, and let held host units fill a host die group
-  asked to be padded, cut host pad units from about 200 to 4 in each
-  100,000 cycles and raised the host data placed by about half. With it and
-  the writeback-table change the run still hit the watchdog, after 22,782
-  accepted commands and between 4,000 and 5,999 of its 7,000 traffic units.
-  That change was taken out again before this landing, because with it
-  ``test_hmap_random`` failed on a reload hint that the testbench's
-  host-map model rejected. The hint was legal (see the weaknesses below),
-  but the model's fix could not be run through CI before this landing.
-* ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the same watchdog
-  reason at 1,500,000 cycles on the bench with 4-unit map pages, whose map
-  pages stream four times the beats. In the first 700,000 cycles the
-  metadata output held a beat in every cycle and moved one whenever the
-  testbench was ready (57% to 63% of cycles), before and after GC started.
-  ``make test`` leaves ``test_map4_gc`` and ``test_map4_failures`` out
-  because they take over an hour, and ``make test-map4`` runs them. They
-  were not run to their end before this landing.
+* ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the test passes
+  its 1,500,000-cycle watchdog with the design still making progress, on
+  the bench with 4-unit map pages, whose map pages stream four times the
+  beats. The 5,000 units written before the failure is armed took until
+  cycle 1,433,139 in the last run, because the metadata output carried
+  3,468 map units (about 0.59 beats a cycle, the testbench's 60% ready)
+  against 5,147 host units, and GC relocated only 406 units before the
+  watchdog. ``make test`` leaves ``test_map4_gc`` and
+  ``test_map4_failures`` out because they take over an hour, and ``make
+  test-map4`` runs them.
 
 Tests outside CI
 ----------------
 
 * ``test_write_target.write_target`` runs only with ``make
-  test_write_target``. Its two fills run at zero flash latency but are
-  bound by the metadata streams: at the test geometry a third of random
-  writes miss the map cache, and each miss streams a 256-beat page in and
-  often one out, so the whole test needs some 15 million cycles, which is
-  hours in the simulator. It was not run to its end in this landing (a run
-  of this design's writeback-table change was stopped at cycle 440,000, in
-  the second fill, with no reserve failure). An earlier run stopped in the
-  second fill with the host waiting for a free superblock while the reserve
-  held, because every placed writeback of a full writeback table was padded
-  at once and each map page took a die group of its own. Placed writebacks
-  are now padded only once no page is left to stream out, and
-  ``test_gc_map_reserve`` checks the reserve under that load in CI (it
-  fails on the design without the change). With the change the same seed
-  earlier ran to cycle 2,300,000 with the pool never below 5 before it was
-  stopped for time.
-
-Missed cover points
--------------------
-
-The cover points below are missed by the Verilator runs of ``make
-coverage``, which alone count cover points. ``make coverage`` reports them
-apart, so that they do not fail the run, and says so when one of them is
-hit.
-
-* ``cp_credit_holds_host``: its bind connected a port of the pacing unit
-  under a name that the pacing change had replaced, so the point read a
-  constant and was missed in the last clean run. The bind now connects the
-  GC-active input, but that was not run before this landing, so it is not
-  known whether ``test_gc_steady`` hits the point.
-
-* ``cp_prog_fail_gc``: only ``test_gc_failures`` fails programs outside the
-  host stream, and it runs on the first simulator only, which counts no
-  cover points. Moving it to Verilator would make it the longest run of CI
-  (an estimate of over an hour, not measured).
-* ``cp_prog_fail_map``: the same reason as ``cp_prog_fail_gc``.
-* ``cp_prog_fail_cold``: the same reason. It was not checked whether any
-  test fails a program of the cold stream at all.
-* ``cp_wear_move``: only ``test_gc_wear`` makes wear-leveling moves, and it
-  runs on the first simulator only.
+  test_write_target TEST_TIMEOUT=36000``. It needs about 20 million cycles,
+  which is four to eight hours in the simulator, and it has not been run to
+  its end. Its fills run at zero flash latency and are bound by the design's
+  metadata streams, which carry a beat in about 87% of the cycles while the
+  testbench is always ready. At the 8,000th unit of the second fill the
+  design had taken 77 victims where the drive model takes 47, with the same
+  345 relocations a victim, because it streamed about twice the model's map
+  pages and programmed six times its pad units. Host die groups waited
+  inside the block (95 accepted host units in no program at the 4,000th
+  unit, a full write buffer at the 8,000th) while the flash held one to
+  four operations, so each relocation CAS found its segment evicted again.
+  That run was made before programs moved to a credit per die, which let a
+  die busy with reads hold back every die's programs, and it was stopped
+  for time. How much the credit change closes the gap has not been
+  measured.
+* ``make test-hmap HMAP_MAC=rtl`` (the host-held map's unit bench with the
+  HMAC pipes in RTL instead of their model, outside CI) fails six of its
+  eight cases (``reload_hints``, ``rotation_during_export``,
+  ``stale_entry_races_export``, ``generation_exhausted``,
+  ``every_slot_busy`` and ``random_traffic``) on their cycle budgets. The
+  same failures were seen on the design before this landing's HMAC timing
+  change. The cause has not been looked into.
 
 Missing features
 ----------------
@@ -99,20 +66,18 @@ Missed targets and timing
 -------------------------
 
 * The random-write throughput and write-amplification target is not
-  measured, because ``make test_write_target`` was not run to its end (see
-  above). The drive model predicts a miss on this workload (``make
-  drive-model-test``): write amplification 4.60 and host throughput 78.5%
-  of the program bandwidth divided by write amplification, against 95%,
-  with die time 78.5% program, 4.2% read, 0.5% erase and 16.7% idle (erase
-  time scaled by pages per block). The model's idle time comes from the 16
-  GC slots, which leave die groups of the GC stream waiting for reads, and
-  its victims are about three quarters live, because the pool stays near
-  ``GC_START`` and the free superblocks take most of the spare space. In a
-  partial run of the second fill with the current pacing, which holds the
-  host whenever GC is active, the design walked 74 victims and relocated 25,449 units
-  where the model had 41 and 14,664, and missed the map cache about twice
-  as often, so the measured write amplification may miss the model's by
-  more than 3%. The cause has not been looked into.
+  measured, because ``make test_write_target`` has not been run to its end
+  (see above). The drive model predicts a miss on this workload (``make
+  drive-model-test``, seed 3913744842, 16,000 units): write amplification
+  8.79 and host throughput 87.4% of the program bandwidth divided by write
+  amplification, against 95%, with die time 87.4% program, 3.1% read, 0.6%
+  erase and 8.9% idle. The model now stalls its map requests while a dirty
+  victim waits for a writeback table entry, as the map pipeline does, and
+  pads the map pages placed during such a stall. Pad units are then more
+  than half of everything programmed, because a full writeback table pads
+  each placed map page's die group. The test's own 2,000-unit window varies
+  by about 3% between seeds of the model, which is as wide as the write
+  amplification tolerance.
 * At the product's map ratios (``make drive-model``), the drive model finds
   no steady state. After a sequential fill, write amplification is 11.4
   after 32,768 random writes and 32.7 after 65,536, and then passes 200,
@@ -123,21 +88,6 @@ Missed targets and timing
   still open.
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
-* The full-size design misses 360 MHz at the slow corner by 189.5 ps in
-  the netlist's own timing report (``make synth``), with 40 failing
-  endpoints, while the synthesis layout estimate meets the clock with 2 ps
-  to spare. This is the best of two attempts: the first
-  integrated run missed by 275.9 ps in the SHA-256 round constant lookup
-  and the valid-count forwarding, which were then registered a cycle early.
-  The remaining failing paths are the first round's h+K+W sum of each HMAC
-  pipe, which starts from the pipe's block select (-189.5 ps), and the
-  ready of the map's unit requests, which runs from the writeback table
-  into the state of the command unit's entries (-97.0 ps). The synthesis
-  run trades spare time for area and builds ripple-carry adders, so a
-  32-bit add takes most of a cycle. The run was made on a design whose
-  logic differs from this one only by the shared FIFO and the split of the
-  command unit, which keep every unit's behaviour cycle for cycle. This
-  design was not synthesized.
 
 Weaknesses
 ----------
@@ -150,13 +100,10 @@ Weaknesses
   range of ``GC_VICTIMS`` takes one summary read for each victim, which
   holds only with one group, so ``test_gc_mutants`` replaces that range
   with one from the reads of first and last groups.
-* ``cfl_alloc`` hands die groups to ``cfl_fsch`` over one channel, whose
-  ready depends on room in the target die's program queue. A die group
-  whose die is busy with reads therefore holds back the programs of every
-  other die. In one traced run of the host-program-failure case with map
-  misses no program went to either die for 7,260 cycles. The specification
-  allows it, but it costs program bandwidth whenever map reads queue on
-  one die.
+* Programs cross to ``cfl_fsch`` under one credit per die, and die groups
+  of one stream within a superblock leave in placement order, so a stream
+  whose next die group waits for its die's credit holds back its own later
+  groups, also those of idle dies.
 * The bound of ``DIES + 4`` programs of a superblock offered after its
   failed program was reported (section Failures of the specification) is
   derived from a failure that reaches ``cfl_alloc`` 6 cycles after its DONE,
@@ -186,17 +133,18 @@ Weaknesses
 * In the GC tests more pad units are programmed than host units (6,668
   against 6,003 in ``gc_reset``), most of them for GC victims that wait on
   the programs of their relocations.
-* The testbench's host-map model works out reload hints only from the
-  state after every accepted EXPORT, DEACTIVATE and rotation has taken
-  effect. A DEACTIVATE accepted during an export waits for the export's
-  response, and its slot still counts dirty bits meanwhile, so a hint that
-  the slot raises in that window is legal, and required by the
-  specification, but the model rejects it. The timing of the current design
-  has not produced this case in CI. A fix that lets such a hint leave until
-  the waiting command ends was tried outside the repository and passed
-  ``test_hmap_random`` in the case above.
-* Five files hold more than the house limit of about 600 lines of logic,
-  counted without blank lines, comments and the assertion section:
-  ``cfl_alloc.sv`` (802), ``cfl_gc_engine.sv`` (701), ``cfl_gc_pend.sv``
-  (691), ``cfl_map.sv`` (610) and ``cfl_top.sv`` (823, nearly all of it
-  instance wiring).
+* ``test_gc_race`` launches a race only within 4,000 cycles of the GC read
+  of its LBA, because a relocation CAS follows its read by about 7,000
+  cycles at the median, and drops older ones. In the last run 570 races
+  were launched and 1,832 dropped, and 548 of the launched races were
+  accepted before the relocation CAS of their LBA. The test needs 100 such
+  races. It counts them from the collector's CAS request inside the top
+  level (``gcas_valid``, ``gcas_ready``, ``gcas``), so a rename of those
+  signals breaks the test.
+* The GC tests' observer records no erase of a walked victim (none in
+  ``gc_race`` or ``gc_steady``), although the ``ERASES`` counter rises. The
+  cause has not been looked into, so no test checks that a walked victim
+  is erased.
+* ``cfl_top.sv`` holds more than the house limit of about 600 lines of
+  logic (826, counted without blank lines, comments and the assertion
+  section), nearly all of it instance wiring.
