@@ -1327,7 +1327,11 @@ enter stage A, and that is the order the specification means by "applied".
 
 Stage A (select and tag). A round-robin arbiter picks among the external
 sources (unit requests, commit CAS, GC CAS, GC checks, export reads). An
-MSHR replaying its waiters has priority over all of them. The request's
+MSHR replaying its waiters has priority over all of them. A unit request
+that the arbiter does not take in the cycle it is offered is held in a
+one-entry buffer in front of it, and ``cfl_map`` accepts no other unit
+request until the held one is taken, so the unit request ready comes from a
+register. The request's
 segment is compared with the 16 slot tags, the eight MSHRs and the eight
 writeback table entries:
 
