@@ -88,6 +88,11 @@ Missed targets and timing
   still open.
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
+* The full-size design meets 360 MHz at the slow corner in synthesis
+  (``make synth``, +21.4 ps in the netlist's own timing report) only when
+  it is built for 95% of the period. Built for the full period, the adders
+  of the SHA-256 rounds came out as ripple-carry chains that missed by up
+  to 45 ps in that report. Place and route has not been run.
 
 Weaknesses
 ----------

@@ -90,10 +90,10 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (67 minutes on eight cores in a clean run of this design before its last two test-only changes) |
+| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (CI_TIME) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make coverage` | line and branch coverage of the Verilator test runs and the cover points of the test plan, against 90% (part of `make ci`, see the test plan's section "Coverage") |
-| `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on one simulator only, Verilator for the three that coverage needs (`SIMS` picks the simulators, see `tools/README.rst`) |
+| `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on one simulator only, Verilator for the five that coverage needs (`SIMS` picks the simulators, see `tools/README.rst`) |
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
 | `make test_write_target` | the write target of the requirements (some 15 million cycles, hours, outside CI) |
 | `make test-hmap`, `make test-sha` | the unit benches of the host-held map and its HMAC pipes |
@@ -111,15 +111,15 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -189.5 ps, 40 failing endpoints (first round of an HMAC pipe, and the map's unit request ready into the command unit), run on a design whose logic differs from this one only by the shared FIFO and the split of the command unit, which were not synthesized | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +2 ps (same run) | `make synth` | no negative slack |
-| cells and registers at full size | 577,425 cells, 133,174 registers, 279 memory macros | `make synth` | |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +21.4 ps, no failing endpoint (synthesis aimed at 95% of the period, see `tools/README.rst`) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +140 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 576,799 cells, 133,572 registers, 279 memory macros | `make synth` | |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
 | line and branch coverage of the Verilator runs | lines 98.7% (4,694 of 4,756), branches 97.6% (1,902 of 1,948); 16 of 21 cover points hit, the other five listed in the known issues | `make coverage` | 90% each, every cover point |
 | 4,096-entry export with host-mapped reads at half rate | 149,684 cycles | `make test_hmap_targets` | at most 160,000 cycles |
 | HMAC pipes alone, back to back | one MAC per 31.0 cycles over four pipes | `make test_sha_mac` | 32.5 cycles by the plan's budget |
-| random-write throughput and write amplification | not measured: the test needs some 15 million cycles and was not run to its end | `make test_write_target` | requirements, section Targets |
-| drive model's prediction for the write target (test geometry, erase time scaled by pages per block) | write amplification 4.60, host throughput 78.5% of program bandwidth divided by write amplification, die time 78.5% program, 4.2% read, 0.5% erase, 16.7% idle | `make drive-model-test` | at least 95% |
+| random-write throughput and write amplification | not measured: the test needs about 20 million cycles (four to eight hours) and has not been run to its end | `make test_write_target TEST_TIMEOUT=36000` | requirements, section Targets |
+| drive model's prediction for the write target (test geometry, erase time scaled by pages per block, 16,000 units) | write amplification 8.79, host throughput 87.4% of program bandwidth divided by write amplification, die time 87.4% program, 3.1% read, 0.6% erase, 8.9% idle | `make drive-model-test DRIVE_MODEL_ARGS="--seed 3913744842"` | at least 95% |
 | drive model at the product's ratios (8 dies, 4 planes, 16,384 segments of 32 entries, 4-unit map pages, 16 cached) | no steady state: write amplification 11.4 after 32,768 random writes, 32.7 after 65,536, then past 200, with the pool never below 10 and no host wait for a free superblock | `make drive-model DRIVE_MODEL_ARGS="--drive-writes 0.75 --window-writes 0.25"` | GC frees more than it writes |
 
 ## Documents
