@@ -16,7 +16,9 @@ STATUS_GC = 1 << 3
 
 
 async def wait_cycles(cycles):
-    await Timer(cycles * CLOCK_PERIOD_PS, unit="ps")
+    """Wait whole clock cycles, where zero means no wait at all."""
+    if cycles > 0:
+        await Timer(cycles * CLOCK_PERIOD_PS, unit="ps")
 
 
 def spread_lbas(env, per_segment, rng=None):
