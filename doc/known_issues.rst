@@ -12,6 +12,17 @@ The test cases below fail on the current design. They stay in the suite,
 and ``make test`` reports them apart from the other failures, so that they
 do not fail the run.
 
+* ``test_gc_failures.gc_retire_many_fails``: the case no longer reaches
+  its scenario, which needs more failed die groups in one superblock than
+  the four a retire report lists. It holds every program at the flash model
+  while host die groups queue, then fails every program of the superblock
+  of the first host program to finish, so the count of failed die groups
+  is the count in flight at that moment, which depends on timing. Before
+  this landing it passed. On this design it reached four failed die groups
+  (three with the per-die program credit taken out, two with seed 2), and
+  the test stops there. The test needs a stimulus that puts more die
+  groups of one superblock in flight, which at two dies with one queued
+  program group per die and two places at the flash allows at most six.
 * ``test_map4_failures.map4_gc_program_fail_mid_stripe``: the test passes
   its 1,500,000-cycle watchdog with the design still making progress, on
   the bench with 4-unit map pages, whose map pages stream four times the

@@ -50,7 +50,8 @@ What the block does today, each backed by the tests named in
   free pool with erase-ahead, valid counts, map page counts and erase counts,
   a count query answered in order with the count changes, and the read-only
   rule.
-- A flash scheduler with per-die class queues, aging, merged reads,
+- A flash scheduler with per-die class queues, aging, programs taken under
+  one credit per die so that a busy die holds back no other, merged reads,
   multi-plane programs and erases, zero-fill reads and slot reads outside the
   die queues, two-step program completions and the flash-idle rule after
   reset.
