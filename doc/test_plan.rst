@@ -407,10 +407,12 @@ Test                                                     Covers                 
                                                          ready share of 60%. Each LBA that a GC read
                                                          fetches (all of 256 hot LBAs, half of the rest) is
                                                          rewritten and read at once, and rewritten again in
-                                                         30% of cases, so overwrites race copies in flight.
-                                                         At least 100 races must run, no read may return
-                                                         the old copy, and ``GC_CAS_FAILS`` must be above
-                                                         zero
+                                                         30% of cases, unless its read is over 4,000
+                                                         cycles old, so overwrites race copies in flight.
+                                                         At least 100 overwrites must be accepted before
+                                                         the relocation CAS of their LBA, no read may
+                                                         return the old copy, and ``GC_CAS_FAILS`` must be
+                                                         above zero
 ``test_gc_read_erase.gc_read_erase``                     832 LBAs in every segment written in order and     Read epoch, Garbage       R7
                                                          then at random with every ready high until the     collection and pacing
                                                          pool is at ``GC_RESERVE``, with ``GC_LOW`` and
@@ -958,26 +960,24 @@ every RTL file            ``property`` declarations                 Verilator gi
 Figures
 ~~~~~~~
 
-The figures were measured on this design with the run targets that ``make
-coverage`` depends on (``make run-verilator-<module>``), one or two at a
-time, and merged and reported by the commands of its recipe. They cover 31
-of the 31 Verilator runs that ``make coverage`` selects. The
-``test_gc_steady`` run was built before the cover points were added, so it
-counts for lines and branches only. Lines reach 98.7% (4,716 of 4,776) and
-branches 97.9% (1,931 of 1,973).
+The figures come from a clean run of ``make ci`` on this design, over the
+33 Verilator runs that ``make coverage`` selects. Lines reach 99.1% (4,769
+of 4,811) and branches 98.1% (1,932 of 1,970), and all 21 cover points are
+hit.
 
 ====================== ================ ================
 Files                  Lines            Branches
 ====================== ================ ================
-``cfl_cmd*``           99.6%            98.6%
-``cfl_map*``           99.9%            99.4%
-``cfl_alloc*``         98.2%            98.0%
+``cfl_cmd*``           99.5%            97.0%
+``cfl_map*``           99.9%            99.5%
+``cfl_alloc*``         99.0%            98.8%
 ``cfl_fsch*``          100.0%           99.4%
-``cfl_gc*``            96.6%            95.0%
+``cfl_gc*``            97.5%            95.7%
 ``cfl_hmap*``          100.0%           99.6%
 ``cfl_csr*``           100.0%           100.0%
+``cfl_fifo``           100.0%           100.0%
 ``cfl_ram*``           100.0%           83.3%
-Total                  98.7%            97.9%
+Total                  99.1%            98.1%
 ====================== ================ ================
 
 Most of what is left is in the collector and the allocator. The collector's
