@@ -232,7 +232,9 @@ complete at once with READ_ONLY and change nothing. READ, WRITE, UNMAP and HMREA
 units, one per LBA, at one unit per cycle, in acceptance order. Unit ``i``
 has LBA ``lba + i`` and host slot ``(slot + i) mod 4096``. The response of a
 tag goes out once all its units have completed. Responses of different tags
-leave in any order.
+leave in any order. A command that completes at once has its response
+offered within 8 cycles of its acceptance, or for EXPORT of the end of the
+EXPORT or DEACTIVATE ahead of it.
 
 Ordering on one LBA
 ~~~~~~~~~~~~~~~~~~~
@@ -387,11 +389,12 @@ ERASE       one ``FCK_DONE`` beat with ``fail[0]``, ``last`` 1
 
 ``fcomp_t`` fields: ``id`` (164:157), ``kind`` (156:155), ``last`` (154),
 ``plane`` (153:152), ``fail`` (151:148), ``seq`` (147:116), ``oob``
-(115:0, unit 3 in the top field).
+(115:0, unit 3 in the top field). Completion beats of different operations
+can interleave.
 
-``o_fcomp_ready`` is low in reset and during the sweep and high afterwards,
-because follow-up work is queued from the operation table and never holds
-the completion stream. A completion whose ID is not outstanding, or whose
+``o_fcomp_ready`` is low in reset and can be high during the sweep
+(section Flash idle and reset), because follow-up work is queued from the
+operation table and never holds the completion stream. A completion whose ID is not outstanding, or whose
 kind does not fit its operation (a TAKEN of a read, a second TAKEN, a READ
 beat of a plane that is not in the operation or was already reported), is
 dropped and counted as unknown. A READ operation ends with its beat that has
@@ -434,10 +437,10 @@ Flash idle and reset
 ~~~~~~~~~~~~~~~~~~~~
 
 ``i_flash_idle`` is asserted while the flash side holds no descriptor from
-the block and will send no completion or metadata beat. After reset and the
-RAM sweep the block issues no descriptor until it has seen ``i_flash_idle``
-high. From the cycle after reset is released until then it takes and drops
-every completion and metadata beat and counts them as stale, so
+the block and will send no completion or metadata beat. After reset the
+block issues no descriptor until it has seen ``i_flash_idle`` high, which
+can be during the sweep. From the cycle after reset is released until then
+it takes and drops every completion and metadata beat and counts them as stale, so
 ``o_fcomp_ready`` and ``o_min_tready`` can be high during the sweep, unlike
 the other readies. Host commands are accepted once the sweep has ended.
 
@@ -537,8 +540,9 @@ is not MAPPED is exported as stored, and a host-mapped read of it falls
 back with reason TYPE.
 
 EXPORT and DEACTIVATE commands are carried out one at a time, in acceptance
-order, so a DEACTIVATE accepted during an export waits for the export's
-response. EXPORT completes at once, with no beat, and leaves every slot as
+order, so a DEACTIVATE accepted during an export is carried out after the
+export's last beat, and their responses leave in any order, like those of
+other tags. EXPORT completes at once, with no beat, and leaves every slot as
 it was:
 
 * with NO_SLOT if the subregion holds no slot and every slot is active,
@@ -589,7 +593,8 @@ Registers
 
 The register file is an APB4 slave with 32-bit registers at word addresses.
 Every access completes in two cycles (``o_pready`` is high in the access
-phase). An access to an unmapped address, a write to a read-only register, a
+phase). An address with bits 1:0 not zero is unmapped. An access to an
+unmapped address, a write to a read-only register, a
 read of a write-only register or a write with ``i_pstrb`` other than 4'hF
 completes with ``o_pslverr`` and changes nothing. The effect of a register
 write shows in ``STATUS`` and ``POOL`` within 8 cycles of the access.
@@ -656,7 +661,7 @@ pair is coherent.
 === =========================== ===============================================
 n   Counter                     Counts
 === =========================== ===============================================
-0   HOST_WRITE_UNITS            WRITE units completed
+0   HOST_WRITE_UNITS            units of WRITEs answered OK
 1   HOST_READ_UNITS             READ and HMREAD units completed
 2   PROG_HOST_UNITS             host data units programmed
 3   PROG_GC_UNITS               relocated units programmed
@@ -691,6 +696,9 @@ n   Counter                     Counts
 27  MAP_WRITEBACKS              map pages streamed out for writeback
 28  INVALID_COMMANDS            commands answered with INVALID
 === =========================== ===============================================
+
+The PROG counters count the units of programs that completed without
+failure.
 
 Placement
 ---------
@@ -740,9 +748,10 @@ for its program fills by SLOT_READ instead (section Map cache). A die group
 asked to be padded takes the units that are ready to be placed in its
 stream first, and pad units only while none is ready. In the host stream
 pad units wait until no host unit has been placed for 512 cycles, because
-host writes that wait on map misses arrive in bursts. A host die group asked
-to be padded is therefore full at the latest 512 cycles after its last
-host unit. Pad units have OOB PAD and point at metadata slot 19.
+host writes that wait on map misses arrive in bursts. How long a host die
+group asked to be padded waits before it is full is free, within the one
+program that section Reads promises a parked read. Pad units have OOB PAD
+and point at metadata slot 19.
 
 The free pool is a FIFO of superblocks. After reset it holds superblocks
 0 to ``SUPERBLOCKS - 1`` in ascending order, every one unerased at erase
@@ -843,11 +852,12 @@ reaches ``GC_STOP`` with no victim in progress. If the pool is at or below
 victim at a time, chosen in this order:
 
 1. a superblock marked for retirement,
-2. the least-erased CLOSED superblock (wear leveling), when the erase-count
-   spread (maximum minus minimum erase count) is above ``WL_LIMIT``, the
-   pool holds more than ``GC_LOW`` superblocks, and at least
-   ``WL_INTERVAL`` greedy victims have been taken since the last
-   wear-leveling move,
+2. the least-erased CLOSED superblock, lowest index on a tie (wear
+   leveling), when the erase-count spread (the largest erase count that a
+   superblock has had when it became CLOSED since reset, minus the least
+   erase count of the CLOSED superblocks) is above ``WL_LIMIT``, the pool
+   holds more than ``GC_LOW`` superblocks, and at least ``WL_INTERVAL``
+   greedy victims have been taken since the last wear-leveling move,
 3. the CLOSED superblock with the smallest V, lowest index on a tie
    (greedy).
 
@@ -931,7 +941,9 @@ victim's V (section Garbage collection between units) and then decides:
 Victim                                                 Release
 ====================================================== ====================
 marked for retirement                                  retire
-V is 0                                                 erase
+V is 0                                                 returned to the free
+                                                       pool, where it is
+                                                       erased ahead
 V above 0, a unit of its walk could not be read        retire
 V above 0, map loss set                                clear the leftover
                                                        counts, count it in
@@ -962,8 +974,8 @@ program failure              The superblock is closed and marked for
                              then walked by reading its programmed die
                              groups, skipping the failed ones, and is never
                              erased.
-erase failure                The superblock is retired and never enters the
-                             free pool.
+erase failure                The superblock is retired and leaves the free
+                             pool.
 host read failure            The unit completes with MEDIA_ERROR.
 GC read failure              CAS(LBA, old PPA -> LOST), counted.
 unit unreadable in a walk    The unit counts as dead, because its LBA is
@@ -998,7 +1010,9 @@ APB port differs: ``o_pready`` is low only while reset is sampled, and the
 register file answers during the sweep, so that you can poll the sweep-done
 bit of ``STATUS``. An access held in its access phase across the end of
 reset completes within two cycles after reset is released. An operation whose descriptor beats were
-cut off by the reset is incomplete, and the flash side must discard it.
+cut off by the reset is incomplete, and the flash side must discard it. A
+map page, summary or export that the reset cuts off ends without
+``tlast``, and its receiver must discard it.
 
 Reset returns the block to the formatted state. Every LBA is UNMAPPED, every
 superblock is free, unerased and at erase count zero, no subregion is
