@@ -12,9 +12,12 @@ set input_delay_min 50
 set output_delay_max 700
 set output_delay_min -20
 
-# Leave the reset out of the input delays
-# Before placement the reset is one unbuffered net to every register, so a
-# delay on it would only report that net's load. Its paths stay untimed.
+# Budget the reset
+# The reset comes from a reset synchronizer on i_clk in the neighbouring
+# logic. Its last register and the neighbour's reset buffers get the same
+# quarter period as a data output, and a larger buffer drives the port.
+set reset_delay_max 700
+set reset_delay_min 50
 set reset_port [get_ports i_rst_n]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_port]
 set data_outputs [all_outputs]
@@ -22,6 +25,8 @@ set data_outputs [all_outputs]
 # Set the input delays
 set_input_delay -clock i_clk -max $input_delay_max $data_inputs
 set_input_delay -clock i_clk -min $input_delay_min $data_inputs
+set_input_delay -clock i_clk -max $reset_delay_max $reset_port
+set_input_delay -clock i_clk -min $reset_delay_min $reset_port
 
 # Set the output delays
 set_output_delay -clock i_clk -max $output_delay_max $data_outputs
@@ -29,4 +34,5 @@ set_output_delay -clock i_clk -min $output_delay_min $data_outputs
 
 # Drive the inputs and load the outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y $reset_port
 set_load 2.0 $data_outputs
