@@ -61,6 +61,12 @@ module cfl_gc_release
   logic done_r;
   logic clear_r;
   logic walk_lost_r;
+  logic map_loss_seen_r;
+  logic map_loss_seen;
+
+  // Keep map loss until reset, because software may clear its flag while
+  // superblocks still hold counts for the lost segment
+  assign map_loss_seen = i_map_loss || map_loss_seen_r;
 
   // Ask for the count once every CAS is answered, judge it, flip the read
   // epoch, let the old epoch drain and release
@@ -87,7 +93,7 @@ module cfl_gc_release
       end
       V_ANSWER: begin
         if (answer) begin
-          if (!answer_empty && i_map_loss && !walk_lost_r) begin
+          if (!answer_empty && map_loss_seen && !walk_lost_r) begin
             state_nxt = V_CLEAR;
           end else begin
             state_nxt = V_FLIP;
@@ -117,8 +123,9 @@ module cfl_gc_release
 
   // A count left after a walked unit could not be read may be that unit,
   // whose LBA is unknown. The victim is then retired rather than erased, even
-  // under map loss, so later reads of the unit fail as media errors. Any
-  // other count left without map loss is a design error and also retires.
+  // after a map loss, so later reads of the unit fail as media errors. Any
+  // other count left with no map loss since reset is a design error and also
+  // retires.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= V_IDLE;
@@ -126,11 +133,12 @@ module cfl_gc_release
       done_r <= 1'b0;
       walk_lost_r <= 1'b0;
       clear_r <= 1'b0;
+      map_loss_seen_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (i_accept) begin
         retire_r <= i_retire;
-      end else if (answer && !answer_empty && (walk_lost_r || !i_map_loss)) begin
+      end else if (answer && !answer_empty && (walk_lost_r || !map_loss_seen)) begin
         retire_r <= 1'b1;
       end
       done_r <= (state_r == V_RELEASE) && i_release_ready;
@@ -140,6 +148,9 @@ module cfl_gc_release
         walk_lost_r <= 1'b1;
       end
       clear_r <= (state_r == V_ANSWER) && (state_nxt == V_CLEAR);
+      if (i_map_loss) begin
+        map_loss_seen_r <= 1'b1;
+      end
     end
   end
 
@@ -182,20 +193,21 @@ module cfl_gc_release
     i_vanswer_valid |-> (state_r == V_ANSWER) && (i_vanswer_sb == i_sb))
   else $error("cfl_gc_release: count answer for superblock %0d with no query", i_vanswer_sb);
 
-  // Once every unit is answered and every forced page has moved, only map
-  // loss or an unreadable walked unit can leave a count
+  // Once every unit is answered and every forced page has moved, only a map
+  // loss since reset or an unreadable walked unit can leave a count
   a_count_explained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && !answer_empty |-> i_map_loss || walk_lost_r)
+    answer && !answer_empty |-> map_loss_seen || walk_lost_r)
   else
     $error(
         "cfl_gc_release: victim %0d keeps %0d units with every unit answered", i_sb, i_vanswer_count
     );
 
-  // A victim with a count and no map loss is never erased
+  // A victim with a count is erased only after a map loss since reset, and
+  // only if every walked unit was read
   a_erase_only_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && !answer_empty && !(i_map_loss && !walk_lost_r) |=> retire_r)
+    answer && !answer_empty && !(map_loss_seen && !walk_lost_r) |=> retire_r)
   else $error("cfl_gc_release: victim %0d would be erased with units left", i_sb);
 
   a_release_quiet :
