@@ -21,6 +21,9 @@ COUNTERS = [
 ]
 COUNTER_INDEX = {name: index for index, name in enumerate(COUNTERS)}
 
+# Release of a GC victim
+RELEASE_ERASE, RELEASE_CLEAR, RELEASE_RETIRE = range(3)
+
 # Register map
 REG_ID = 0x000
 REG_GEOMETRY = 0x004
@@ -139,6 +142,9 @@ class FtlModel:
         self.unflushed = {}
         self.faulty = {}
         self.lost = set()
+        self.map_loss = False
+        self.map_read_failed = False
+        self.leftover = {}
         self.uncertain = {}
         self.uncertain_pending = {}
         self.history = {}
@@ -339,12 +345,45 @@ class FtlModel:
         if cmd.op == HOP_WRITE:
             self.counters["HOST_WRITE_UNITS"] -= cmd.len
 
-    def mark_lost(self, lbas):
-        """The map entries of these LBAs became LOST."""
+    def mark_lost(self, lbas, superblocks=None):
+        """A map page read failed, and the map entries of these LBAs became LOST.
+
+        superblocks maps an LBA to the superblock that its MAPPED entry pointed into. That
+        superblock's valid count keeps the unit, which no entry explains any more, until
+        the superblock is collected.
+        """
         for lba in lbas:
             self.data.pop(lba, None)
             self.faulty.pop(lba, None)
             self.lost.add(lba)
+        for sb in (superblocks or {}).values():
+            self.leftover[sb] = self.leftover.get(sb, 0) + 1
+        self.map_loss = True
+        self.map_read_failed = True
+
+    def clear_map_loss(self):
+        """CTRL.CLEAR_MAP_LOSS was written."""
+        self.map_loss = False
+
+    def release(self, sb, marked=False, unreadable=0):
+        """Decide the release of a GC victim after its last CAS.
+
+        V is the victim's leftover count plus the units of its walk that could not be
+        read. A leftover count is cleared whenever a map page read has failed since
+        reset, whatever software did with the map loss flag since.
+        """
+        value = self.leftover.pop(sb, 0) + unreadable
+        if marked:
+            return RELEASE_RETIRE
+        if value == 0:
+            return RELEASE_ERASE
+        if unreadable:
+            return RELEASE_RETIRE
+        if self.map_read_failed:
+            self.counters["MAP_LOSS_CLEARED"] += 1
+            return RELEASE_CLEAR
+        raise ModelError(f"victim {sb} keeps V {value} with no failed map page read since "
+                         f"reset")
 
     def successor(self, content):
         """(accepted, responded) of the write or unmap that replaced content, or None."""

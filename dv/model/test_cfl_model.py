@@ -3,8 +3,9 @@
 import pytest
 
 from model.cfl_model import (COUNTERS, REG_GC_LOW, REG_GC_RESERVE, REG_GC_START, REG_GC_STOP,
-                             FtlModel, ModelError, is_read_only, open_streams,
-                             read_only_retirements, read_write_registers)
+                             RELEASE_CLEAR, RELEASE_ERASE, RELEASE_RETIRE, FtlModel,
+                             ModelError, is_read_only, open_streams, read_only_retirements,
+                             read_write_registers)
 from model.encodings import (HOP_DEACTIVATE, HOP_EXPORT, HOP_FLUSH, HOP_HMREAD, HOP_ILLEGAL,
                              HOP_READ, HOP_UNMAP, HOP_WRITE, ST_INVALID, ST_MEDIA_ERROR, ST_OK,
                              ST_READ_ONLY, ST_ROTATE_KEY,
@@ -211,3 +212,48 @@ def test_read_only_without_the_cold_stream():
     assert not is_read_only(geometry, 56, 3)
     assert is_read_only(geometry, 55, 3)
     assert read_only_retirements(geometry, 3) == 9
+
+
+def lose_segment_zero(model):
+    model.mark_lost(range(1024), superblocks={lba: 0 for lba in range(10)} | {10: 3})
+
+
+@pytest.mark.parametrize("cleared", [False, True])
+def test_leftover_count_is_cleared_after_any_map_loss(cleared):
+    model = FtlModel()
+    lose_segment_zero(model)
+    assert model.map_loss
+    if cleared:
+        model.clear_map_loss()
+        assert not model.map_loss
+    assert model.release(5) == RELEASE_ERASE
+    assert model.release(0) == RELEASE_CLEAR
+    assert model.counters["MAP_LOSS_CLEARED"] == 1
+
+    # A superblock is cleared once, so its next release after reuse is a plain erase
+    assert model.release(0) == RELEASE_ERASE
+    assert model.release(3) == RELEASE_CLEAR
+    assert model.counters["MAP_LOSS_CLEARED"] == 2
+
+
+def test_release_rows_in_order():
+    model = FtlModel()
+    lose_segment_zero(model)
+    assert model.release(0, marked=True) == RELEASE_RETIRE
+    assert model.release(3, unreadable=1) == RELEASE_RETIRE
+    assert model.release(7, unreadable=0) == RELEASE_ERASE
+    assert model.counters["MAP_LOSS_CLEARED"] == 0
+
+
+def test_leftover_count_without_map_loss_is_a_design_error():
+    model = FtlModel()
+    model.leftover[4] = 2
+    with pytest.raises(ModelError):
+        model.release(4)
+
+
+def test_reset_forgets_map_loss():
+    model = FtlModel()
+    lose_segment_zero(model)
+    model.reset()
+    assert not model.map_loss and not model.map_read_failed and not model.leftover
