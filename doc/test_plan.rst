@@ -536,6 +536,19 @@ Test                                                     Covers                 
                                                          MEDIA_ERROR until rewritten, and
                                                          ``CTRL.CLEAR_MAP_LOSS`` clears the status bit
                                                          within 20 register reads
+``test_gc_map_loss.gc_map_loss_cleared``                 LBAs 0 to 9 are written into superblock 0 ahead    Garbage collection and
+                                                         of data that dies, and the map page of segment 0   pacing, Failures
+                                                         fails. READ of LBAs 0 to 9 answers MEDIA_ERROR,
+                                                         ``CTRL.CLEAR_MAP_LOSS`` clears the flag, and GC
+                                                         runs from above the pool level until superblock 0
+                                                         has been chosen. ``RETIRED`` must stay 0 and
+                                                         ``MAP_LOSS_CLEARED`` must match the model's
+                                                         release of each victim. Superblock 0 must then be
+                                                         erased and programmed again, segment 0 must read
+                                                         MEDIA_ERROR and both counts of every superblock
+                                                         must match the map
+``test_gc_map_loss.gc_map_loss_kept``                    The same with the map loss flag left set, up to    Garbage collection and
+                                                         the release of superblock 0                        pacing, Failures
 ``test_gc_slot_read.slot_read_program_held``             The flash model holds every program while the      Map cache, Metadata       M4, R3
                                                          evictions of eight dirty segments (one die group   streams
                                                          of map pages) fill a die group of the map stream.

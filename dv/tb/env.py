@@ -1040,6 +1040,26 @@ class CflEnv:
         self.model.inject(lba, status)
         return places[0]
 
+    def lose_segment(self, segment):
+        """Tell the model that every entry of the segment becomes LOST by a failed map read.
+
+        Returns {LBA: superblock} of the segment's programmed data, whose valid counts
+        stay behind in those superblocks.
+        """
+        seg = self.geometry.seg_entries
+        lbas = range(segment * seg, (segment + 1) * seg)
+        superblocks = {}
+        for lba in lbas:
+            content = self.model.data.get(lba)
+            places = self.nand.locate(content) if content else []
+            if len(places) > 1:
+                self.fail(f"LBA {lba} data {describe(content)} found at {len(places)} flash "
+                          f"units, so its valid count cannot be placed")
+            if places:
+                superblocks[lba] = places[0][2]
+        self.model.mark_lost(lbas, superblocks)
+        return superblocks
+
     # Quiescence and registers
 
     async def quiesce(self, quiet_cycles=400, limit=200_000):
