@@ -690,7 +690,7 @@ n   Counter                     Counts
 23  BUSY_TAG_DROPS              commands dropped for a busy tag
 24  INTEGRITY_ERRORS            units with an integrity error
 25  MAP_LOSS_CLEARED            victims whose leftover count was cleared
-                                under map loss
+                                after a failed map page read
 26  MAP_READS                   map page READ descriptors issued (a
                                 SLOT_READ is not counted)
 27  MAP_WRITEBACKS              map pages streamed out for writeback
@@ -945,15 +945,19 @@ V is 0                                                 returned to the free
                                                        pool, where it is
                                                        erased ahead
 V above 0, a unit of its walk could not be read        retire
-V above 0, map loss set                                clear the leftover
-                                                       counts, count it in
+V above 0, a map page read has failed since reset      leftover counts
+                                                       cleared and counted
+                                                       in
                                                        ``MAP_LOSS_CLEARED``,
-                                                       erase
+                                                       returned to the free
+                                                       pool
 V above 0 otherwise                                    retire (a design
                                                        error, asserted)
 ====================================================== ====================
 
-The first row that applies decides. Before an erase release, ``cfl_gc``
+The first row that applies decides. ``cfl_gc`` keeps its own record of a
+failed map page read until reset, so clearing the map-loss bit of
+``STATUS`` changes no release. Before an erase release, ``cfl_gc``
 flips the read epoch and waits until every read that resolved a PPA into
 the victim has completed. A retired superblock is never erased. Its
 unreadable units stay where they are, so later reads of their LBAs still
