@@ -82,8 +82,8 @@ First review
    * - R13
      - A map page read failure leaves valid counts that nothing can reach.
      - high
-     - A sticky map-loss flag lets a walked victim be erased with its leftover count cleared.
-     - ``test_gc_retire.gc_map_loss``
+     - A record of map loss since reset, which software cannot clear, lets a walked victim be erased with its leftover count cleared.
+     - ``test_gc_retire.gc_map_loss``, ``test_gc_map_loss.gc_map_loss_cleared``
    * - R14
      - Late completions and map beats from before a reset match new operations.
      - high
