@@ -30,6 +30,7 @@ DIE_TIME_KINDS = ("program", "read", "erase")
 # reported, beyond the number of dies (section Failures of the specification)
 LATE_GROUPS_BEYOND_DIES = 4
 SUMMARY_READ_SLOTS = (20, 21)
+SUMMARY_GROUP = 1024
 
 
 @dataclass
@@ -128,7 +129,10 @@ class NandModel:
         self.fail_program_rules = []
         self.fail_erase_rules = []
         self.fail_read_units = set()
+        self.fail_read_rules = []
         self.corrupt_read_units = set()
+        self.oob_walk_groups = set()
+        self.unreadable_in_walks = {}
         self.slot_read_fault_rules = []
         self.failed_slot_reads = []
         self.failed_read_allowed = None
@@ -705,8 +709,22 @@ class NandModel:
             block.next_page = 0
             block.erased = not failing
         self.summaries.pop((first.sb, 0), None)
+
+        # Forget the failed walk of a victim that is erased for reuse
+        self.unreadable_in_walks.pop(first.sb, None)
+        self.oob_walk_groups = {item for item in self.oob_walk_groups if item[0] != first.sb}
         self.outbox.append(("fcomp", Completion(id=op.id, kind=FCK_DONE, last=1, fail=op.fail),
                             op, True))
+
+    def _walk_read_failed(self, beat, unit, record):
+        """Note a failed summary read, or a unit that a walk by OOB could not read."""
+        slot = beat.slots[unit]
+        group = self.geometry.offset(beat.page, beat.die, beat.plane, unit) // SUMMARY_GROUP
+        if slot.pool == POOL_META and slot.index // UNITS_PER_PAGE in SUMMARY_READ_SLOTS:
+            self.oob_walk_groups.add((beat.sb, group))
+        elif slot.pool == POOL_GC and record.oob.kind == OOB_DATA and (
+                (beat.sb, group) in self.oob_walk_groups or beat.sb in self.failed_program_sbs):
+            self.unreadable_in_walks.setdefault(beat.sb, []).append(record)
 
     def _forget(self, record):
         content = record.content
@@ -755,13 +773,16 @@ class NandModel:
                     seq = record.seq
                     oobs.append(record.oob)
                     content = record.content
-                    if key in self.fail_read_units:
+                    if key in self.fail_read_units or \
+                            any(rule(op, beat, unit) for rule in self.fail_read_rules):
                         fail |= 1 << unit
                         content = self.slots.new_garbage()
                         # READ_FAILS counts host and GC units, and a failed map
                         # page read shows as map loss instead
                         if beat.slots[unit].pool != POOL_META and op.epoch == self.epoch:
                             self.counts["read_fails"] += 1
+                        if op.epoch == self.epoch:
+                            self._walk_read_failed(beat, unit, record)
                     elif key in self.corrupt_read_units:
                         oobs[-1] = Oob(record.oob.kind, record.oob.lba ^ 1)
                 slot = beat.slots[unit]
@@ -931,6 +952,8 @@ class NandModel:
         self.counts = dict.fromkeys(self.counts, 0)
         self.failed_program_sbs = {}
         self.failed_erase_sbs = {}
+        self.oob_walk_groups = set()
+        self.unreadable_in_walks = {}
         self.erase_round = {}
         self.erase_counts = [0] * self.geometry.superblocks
         self.relocations = []
@@ -992,6 +1015,21 @@ class NandModel:
             left[0] -= 1
             return mode
         self.slot_read_fault_rules.append(rule)
+        return left
+
+    def fail_read_when(self, predicate, count=1):
+        """Fail the next count units of READs for which predicate(op, beat, unit) holds.
+
+        Only that read of the unit fails, and later reads return it as programmed.
+        """
+        left = [count]
+
+        def rule(op, beat, unit):
+            if left[0] <= 0 or not predicate(op, beat, unit):
+                return False
+            left[0] -= 1
+            return True
+        self.fail_read_rules.append(rule)
         return left
 
     def fail_read(self, die, plane, sb, page, unit):

@@ -4,7 +4,7 @@ import pytest
 
 from model.encodings import (FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_PROGRAM, FOP_READ,
                              FOP_SLOT_READ, FOP_ZERO, L2P_BUFFERED, L2P_MAPPED, OOB_DATA, OOB_MAP,
-                             OOB_PAD, OOB_SUMMARY, POOL_HOST, POOL_META, PPA, TEST_GEOMETRY,
+                             OOB_PAD, OOB_SUMMARY, POOL_GC, POOL_HOST, POOL_META, PPA, TEST_GEOMETRY,
                              WB_ENTRIES, BufferSlot, Descriptor, Oob, l2p_entry, summary_header,
                              summary_word)
 from model.nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, LATE_GROUPS_BEYOND_DIES,
@@ -503,6 +503,58 @@ def test_summary_read_is_not_a_map_read():
     assert items[0][0] == "min" and items[0][1] == 20 and len(items[0][2]) == 256
     assert harness.nand.counts["summary_reads"] == 1
     assert harness.nand.counts["map_reads"] == 0
+
+
+def test_read_failure_rule_fails_one_unit_of_one_read():
+    harness = Harness()
+    harness.erase(0, 0)
+    harness.drain()
+    harness.program(0, 0, 0, harness.host_units(0, 0, 0))
+    harness.drain()
+    left = harness.nand.fail_read_when(
+        lambda op, beat, unit: beat.slots[unit].pool == POOL_GC and unit == 2)
+    gc_slots = [BufferSlot(POOL_GC, unit) for unit in range(4)]
+
+    # A host read is left alone, the first GC read fails unit 2 only, the next reads it
+    fails = []
+    for slots in ([BufferSlot(POOL_HOST, unit) for unit in range(4)], gc_slots, gc_slots):
+        harness.read(0, 0, 0, 0, 0xF, slots)
+        fails.extend(beat[3] for beat in completions(harness.drain()))
+    assert fails == [0, 0b0100, 0]
+    assert left == [0]
+    assert harness.nand.counts["read_fails"] == 1
+    assert harness.slots.get(BufferSlot(POOL_GC, 2)) == data_signature(2, 1002)
+
+
+def test_unreadable_unit_of_a_walk_by_oob_is_recorded():
+    harness = Harness()
+    fill_superblock(harness, 4, good_summary(4))
+    gc_slots = [BufferSlot(POOL_GC, unit) for unit in range(4)]
+
+    # A unit that fails while the group is walked by its summary is not recorded
+    harness.nand.fail_read_when(lambda op, beat, unit: beat.slots[unit].pool == POOL_GC)
+    harness.read(0, 4, 0, 0, 0x1, gc_slots)
+    harness.drain()
+    assert harness.nand.unreadable_in_walks == {}
+
+    # Once the summary read fails, a unit that the walk cannot read is recorded
+    harness.nand.fail_read_when(lambda op, beat, unit: beat.slots[unit].pool == POOL_META)
+    harness.read(1, 4, 31, 1, 8, [BufferSlot(0, 0)] * 3 + [BufferSlot(POOL_META, 20 * 4)])
+    items = harness.drain()
+    assert [item[0] for item in items] == ["fcomp"] and items[0][1].fail == 8
+    assert harness.nand.oob_walk_groups == {(4, 0)}
+    harness.nand.fail_read_when(lambda op, beat, unit: beat.slots[unit].pool == POOL_GC and
+                                unit == 1)
+    harness.read(0, 4, 0, 1, 0xF, gc_slots)
+    harness.drain()
+    records = harness.nand.unreadable_in_walks[4]
+    assert [record.oob for record in records] == [Oob(OOB_DATA, 5)]
+    assert harness.nand.counts["read_fails"] == 2
+
+    # The erase that makes the superblock free again forgets the walk
+    harness.erase(0, 4)
+    harness.drain()
+    assert harness.nand.unreadable_in_walks == {} and harness.nand.oob_walk_groups == set()
 
 
 def test_relocated_units_are_recorded():
