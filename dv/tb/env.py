@@ -1127,7 +1127,7 @@ class CflEnv:
             "UNKNOWN_COMPLETIONS": self.unknown_completions,
             "STALE_DROPS": self.stale_drops,
             "MAP_READS": counts["map_reads"],
-            "RETIRED": len(self.nand.retired_sbs()),
+            "RETIRED": len(self.retired_sbs()),
         })
         # A slot read is no map read, and a writeback counts once its page has streamed out
         expected["MAP_WRITEBACKS"] = self.writeback_frames
@@ -1140,11 +1140,11 @@ class CflEnv:
         # Victims: every summary read and every superblock walked after a failed program
         # has one, and every victim is released, so it is erased again, retired or left
         # unerased in the pool
-        retired_sbs = self.nand.retired_sbs()
+        retired_sbs = self.retired_sbs()
         written = len(self.nand.programmed_sbs - retired_sbs)
         walked = len(self.nand.failed_program_sbs)
         low = counts["summary_reads"] + walked
-        high = counts["victim_erases"] + walked + len(self.nand.failed_erase_sbs)
+        high = counts["victim_erases"] + len(retired_sbs)
         if pool is not None:
             free, retired = pool
             streams = open_streams(self.geometry)
@@ -1156,6 +1156,19 @@ class CflEnv:
         expected.update(self.model.fallback_bounds())
         expected.update(self.counter_overrides)
         return expected
+
+    def retired_sbs(self):
+        """Superblocks that must be retired since reset.
+
+        These failed a program or an erase, or were victims whose walk by OOB could not
+        read a unit that still holds its LBA's latest data, so V stayed above zero. The
+        data is judged now, so a test must not rewrite such an LBA before the release.
+        """
+        retired = self.nand.retired_sbs()
+        for sb, records in self.nand.unreadable_in_walks.items():
+            if any(self.model.data.get(record.oob.lba) == record.content for record in records):
+                retired.add(sb)
+        return retired
 
     async def read_pool(self):
         pool = await self.read_register(REG_POOL)
@@ -1218,7 +1231,7 @@ class CflEnv:
         if status & ~0x8 != expected:
             self.fail(f"STATUS is {status:#x}, expected {expected:#x} (GC active free)")
         free, retired = await self.read_pool()
-        retired_sbs = self.nand.retired_sbs()
+        retired_sbs = self.retired_sbs()
         written = len(self.nand.programmed_sbs - retired_sbs)
         streams = open_streams(self.geometry)
         retired_expected = len(retired_sbs)
