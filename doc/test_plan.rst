@@ -536,6 +536,20 @@ Test                                                     Covers                 
                                                          MEDIA_ERROR until rewritten, and
                                                          ``CTRL.CLEAR_MAP_LOSS`` clears the status bit
                                                          within 20 register reads
+``test_gc_unreadable.gc_unreadable_summary_walk``        Superblock 0 is filled and all but LBAs 0 to 19    Garbage collection and
+                                                         are rewritten. GC starts just above the pool       pacing, Failures
+                                                         level, the summary read of superblock 0 fails, and
+                                                         in the walk by OOB the GC read of LBA 5's unit
+                                                         fails once. Superblock 0 must be the only victim
+                                                         and be retired, never erased, with every other
+                                                         live LBA relocated once. LBA 5 must still read
+                                                         back its data from that unit, because the flash
+                                                         model fails only that one read
+``test_gc_unreadable.gc_unreadable_retirement_walk``     LBAs 0 to 199 are written and flushed, then the    Garbage collection
+                                                         program of superblock 0 that carries LBAs 1000 to  between units, Failures
+                                                         1063 fails. In the retirement walk the GC read of
+                                                         LBA 5's unit fails once. The checks are those of
+                                                         the summary walk case
 ``test_gc_slot_read.slot_read_program_held``             The flash model holds every program while the      Map cache, Metadata       M4, R3
                                                          evictions of eight dirty segments (one die group   streams
                                                          of map pages) fill a die group of the map stream.
