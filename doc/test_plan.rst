@@ -549,6 +549,20 @@ Test                                                     Covers                 
                                                          must match the map
 ``test_gc_map_loss.gc_map_loss_kept``                    The same with the map loss flag left set, up to    Garbage collection and
                                                          the release of superblock 0                        pacing, Failures
+``test_gc_unreadable.gc_unreadable_summary_walk``        Superblock 0 is filled and all but LBAs 0 to 19    Garbage collection and
+                                                         are rewritten. GC starts just above the pool       pacing, Failures
+                                                         level, the summary read of superblock 0 fails, and
+                                                         in the walk by OOB the GC read of LBA 5's unit
+                                                         fails once. Superblock 0 must be the only victim
+                                                         and be retired, never erased, with every other
+                                                         live LBA relocated once. LBA 5 must still read
+                                                         back its data from that unit, because the flash
+                                                         model fails only that one read
+``test_gc_unreadable.gc_unreadable_retirement_walk``     LBAs 0 to 199 are written and flushed, then the    Garbage collection
+                                                         program of superblock 0 that carries LBAs 1000 to  between units, Failures
+                                                         1063 fails. In the retirement walk the GC read of
+                                                         LBA 5's unit fails once. The checks are those of
+                                                         the summary walk case
 ``test_gc_slot_read.slot_read_program_held``             The flash model holds every program while the      Map cache, Metadata       M4, R3
                                                          evictions of eight dirty segments (one die group   streams
                                                          of map pages) fill a die group of the map stream.
@@ -918,7 +932,6 @@ The map unit's waiter lists hold 128 entries, a size fixed by the package,
 and a bounded run stalled at 11 cycles, so they have no proof. The
 intake's tag table is checked by simulation only. An export proof with
 ``REORDER`` 8 and ``SIGNS`` 4 did not finish in 400 seconds.
-=======
 Coverage
 --------
 
