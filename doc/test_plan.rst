@@ -292,6 +292,25 @@ Test                                               Covers                       
                                                    a ready share of 60%, then every LBA written
                                                    before it reads zeros and 150 more random commands
                                                    run
+``test_reset_pulse.reset_pulse_counters``          A reset sampled at one edge after an INVALID       Reset, Registers          Reset, first cycle after
+                                                   command and a 3-unit WRITE, with a READ taken in                             the reset
+                                                   the first ready cycle and a read of
+                                                   ``INVALID_COMMANDS`` set up in the first cycle
+                                                   after the reset. A second one-cycle reset with
+                                                   ``i_flash_idle`` held low leaves every counter at
+                                                   zero
+``test_reset_pulse.reset_pulse_epoch``             A one-cycle reset after a key load. EPOCH reads 0  Reset, Host-held map      Reset, first cycle after
+                                                   from the first cycle after it, the key state is                              the reset
+                                                   unset, an EXPORT in the first ready cycle answers
+                                                   ROTATE_KEY and the next key load gives epoch 1
+``test_reset_pulse.reset_pulse_under_writes``      Nine resets of one to five edges, each 8 to 127    Reset, Flash idle and     Reset under traffic, first
+                                                   cycles after a 256-unit WRITE was taken among      reset                     cycle after the reset
+                                                   random writes, reads and unmaps, with the flash
+                                                   model's times scaled by 1/50,000. Each has a
+                                                   command in the first ready cycle and a counter
+                                                   read in the first cycle after it, and every LBA
+                                                   written before it reads zeros (all 24,576 after
+                                                   the first)
 ``test_random.random_long``                        1,500 random commands over the whole range and 24  Every section of the host
                                                    hot LBAs with a ready share of 50%                 interface
 ================================================== ================================================== ========================= ==========================
