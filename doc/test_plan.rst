@@ -99,7 +99,8 @@ counts the unknown completions it sent and the completions and metadata
 beats that the block took before the flash side was live. The programmed,
 erase and failure counters must equal what the NAND model saw at the flash
 ports, and ``RETIRED`` the superblocks that failed a program or an erase
-since reset. ``MAP_READS`` must lie between the map page READ descriptors
+since reset, together with the victims whose walk by OOB could not read a
+unit that still held its LBA's latest data. ``MAP_READS`` must lie between the map page READ descriptors
 and that number plus the SLOT_READs, and ``MAP_WRITEBACKS`` between the map
 pages programmed and the pages streamed out, because the register table
 leaves open whether a SLOT_READ counts as a map read and whether a writeback
