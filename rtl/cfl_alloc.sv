@@ -674,28 +674,36 @@ module cfl_alloc
 
   // Relocations
   a_reloc_placed_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_PLACED |-> tag_state_r[o_reloc_evt.tag] == TAG_FREE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid &&
+      o_reloc_evt.kind == RELOC_PLACED |-> tag_state_r[o_reloc_evt.tag] == TAG_FREE)
   else $error("cfl_alloc: relocation tag %0d placed twice", o_reloc_evt.tag);
 
   a_reloc_taken_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_TAKEN |-> tag_state_r[o_reloc_evt.tag] == TAG_PLACED)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid &&
+      o_reloc_evt.kind == RELOC_TAKEN |-> tag_state_r[o_reloc_evt.tag] == TAG_PLACED)
   else $error("cfl_alloc: relocation tag %0d taken without a placement", o_reloc_evt.tag);
 
   a_reloc_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_DONE |-> tag_state_r[o_reloc_evt.tag] == TAG_TAKEN)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid &&
+      o_reloc_evt.kind == RELOC_DONE |-> tag_state_r[o_reloc_evt.tag] == TAG_TAKEN)
   else $error("cfl_alloc: relocation tag %0d done before it was taken", o_reloc_evt.tag);
 
   a_reloc_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid |-> o_reloc_evt.kind != 2'd3)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid |-> o_reloc_evt.kind != 2'd3)
   else $error("cfl_alloc: relocation event of no kind");
 
   a_release_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid && !o_release_ready |=> i_release_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_valid && !o_release_ready |=> i_release_valid && $stable(
       i_release
   ))
   else $error("cfl_alloc: release changed before it was taken");

@@ -356,15 +356,16 @@ module cfl_alloc_count
   // Queries
   // The early forwarding decision matches the superblocks in the pipeline
   a_forward_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update_valid_r |->
-      (update_from_last_r == (last_valid_r && (last_sb_r == update_sb_r))) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) update_valid_r |-> (update_from_last_r == (last_valid_r && (last_sb_r == update_sb_r))) &&
       (update_from_older_r == (older_valid_r && (older_sb_r == update_sb_r))))
   else $error("cfl_alloc_count: forwarding decided for the wrong superblock");
 
   a_answer_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_vanswer_valid |-> expect_count != '0 &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_vanswer_valid |-> expect_count != '0 &&
       o_vanswer_sb == expect_sb_r[expect_rd_r[EXPECT_PTR_W-2:0]] &&
       int'(o_vanswer_count) == expect_count_r[expect_rd_r[EXPECT_PTR_W-2:0]])
   else
@@ -375,60 +376,73 @@ module cfl_alloc_count
     );
 
   a_expect_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(expect_count) <= EXPECT_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(expect_count) <= EXPECT_DEPTH)
   else $error("cfl_alloc_count: too many queries in flight");
 
   a_query_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_vquery_valid && !o_vquery_ready |=> i_vquery_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_vquery_valid && !o_vquery_ready |=> i_vquery_valid && $stable(
       i_vquery_sb
   ))
   else $error("cfl_alloc_count: query changed before it was taken");
 
   a_query_superblock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_vquery_valid |-> int'(i_vquery_sb) < SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_vquery_valid |-> int'(i_vquery_sb) < SUPERBLOCKS)
   else $error("cfl_alloc_count: query of superblock %0d past the pool", i_vquery_sb);
 
   // Changes
   a_count_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && update_op_r == CHANGE_DEC |->
-      (update_map_r ? (count_base.map_pages != '0) :
-      (count_base.valid >= VCOUNT_W'(update_amount_r))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) update_valid_r && update_op_r == CHANGE_DEC |->
+      (update_map_r ?
+       (count_base.map_pages != '0) : (count_base.valid >= VCOUNT_W'(update_amount_r))))
   else $error("cfl_alloc_count: a count of superblock %0d underflows", update_sb_r);
 
   a_count_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      update_valid_r && update_op_r == CHANGE_INC |->
-      int'(count_value.valid) + int'(count_value.map_pages) * MAP_PAGE_UNITS <= int'(VCOUNT_LIMIT) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) update_valid_r && update_op_r == CHANGE_INC |-> int'(count_value.valid) +
+      int'(count_value.map_pages) * MAP_PAGE_UNITS <= int'(VCOUNT_LIMIT) &&
       count_value.valid >= count_base.valid && count_value.map_pages >= count_base.map_pages)
   else $error("cfl_alloc_count: a count of superblock %0d overflows", update_sb_r);
 
   a_map_page_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vdelta_take && i_vdelta.map_page |-> i_vdelta.amount == AMOUNT_W'(1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) vdelta_take && i_vdelta.map_page |-> i_vdelta.amount == AMOUNT_W'(1))
   else $error("cfl_alloc_count: map page change of amount %0d", i_vdelta.amount);
 
   a_clear_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(clear_count) <= CLEAR_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(clear_count) <= CLEAR_DEPTH)
   else $error("cfl_alloc_count: queue of cleared counts overflows");
 
   a_one_pending_at_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vdelta_take || clear_take || query_take |->
-      int'(dec_pending_r) + int'(inc_pending_r) + int'(other_pending_r) <= 1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) vdelta_take || clear_take ||
+      query_take |-> int'(dec_pending_r) + int'(inc_pending_r) + int'(other_pending_r) <= 1)
   else $error("cfl_alloc_count: change taken over two pending");
 
   a_vdelta_superblocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      vdelta_take |-> (!i_vdelta.dec_valid || int'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) vdelta_take |-> (!i_vdelta.dec_valid || int'(i_vdelta.dec_sb) < SUPERBLOCKS) &&
       (!i_vdelta.inc_valid || int'(i_vdelta.inc_sb) < SUPERBLOCKS))
   else $error("cfl_alloc_count: valid-count change names a superblock past the pool");
 
   // Released superblocks hold no valid unit
   a_release_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_take |-> shadow_v(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_take |-> shadow_v(
       i_release_sb[SB_AW-1:0]
   ) == 0)
   else

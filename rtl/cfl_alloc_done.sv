@@ -627,52 +627,65 @@ module cfl_alloc_done
 
   // Program events
   a_event_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_evt_valid |-> in_flight_r[i_prog_evt.gid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_evt_valid |-> in_flight_r[i_prog_evt.gid])
   else $error("cfl_alloc_done: program event for group %0d not in flight", i_prog_evt.gid);
 
   a_single_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_evt_valid && i_prog_evt.done |-> !done_seen_r[i_prog_evt.gid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_evt_valid && i_prog_evt.done |-> !done_seen_r[i_prog_evt.gid])
   else $error("cfl_alloc_done: second program done for group %0d", i_prog_evt.gid);
 
   a_single_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_evt_valid && !i_prog_evt.done |-> !taken_event_r[i_prog_evt.gid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_evt_valid && !i_prog_evt.done |-> !taken_event_r[i_prog_evt.gid])
   else $error("cfl_alloc_done: second data taken for group %0d", i_prog_evt.gid);
 
   // Queues
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= QUEUE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(queue_count) <= QUEUE_DEPTH)
   else $error("cfl_alloc_done: event queue overflow");
 
   a_evt_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(evt_count) <= EVT_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(evt_count) <= EVT_DEPTH)
   else $error("cfl_alloc_done: relocation event queue overflow");
 
   // Recovery
   a_park_not_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      finish && current_op_r == OP_PARK |-> !parked_r[current_gid_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) finish && current_op_r == OP_PARK |-> !parked_r[current_gid_r])
   else $error("cfl_alloc_done: group %0d set aside twice", current_gid_r);
 
   a_replay_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) replay_go |-> parked_r[replay_gid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) replay_go |-> parked_r[replay_gid])
   else $error("cfl_alloc_done: replay of group %0d that was not set aside", replay_gid);
 
   a_taken_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      set_taken |-> !taken_seen_r[current_gid_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) set_taken |-> !taken_seen_r[current_gid_r])
   else $error("cfl_alloc_done: relocations of group %0d reported taken twice", current_gid_r);
 
   a_no_work_in_park :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      current_valid_r && current_op_r == OP_PARK |-> work_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) current_valid_r && current_op_r == OP_PARK |-> work_r == '0)
   else $error("cfl_alloc_done: set-aside group %0d has unit work", current_gid_r);
 
   a_host_done_in_host_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_host_valid |-> current_r.stream == HOST_STREAM)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_host_valid |-> current_r.stream == HOST_STREAM)
   else $error("cfl_alloc_done: host unit in stream %0d", current_r.stream);
 `endif
 

@@ -263,36 +263,42 @@ module cfl_alloc_mout
 
   // Queues
   a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(out_count) <= OUT_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(out_count) <= OUT_DEPTH)
   else $error("cfl_alloc_mout: output queue overflow");
 
   a_map_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      map_count <= reserved_r && int'(reserved_r) <= MAP_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) map_count <= reserved_r && int'(reserved_r) <= MAP_DEPTH)
   else $error("cfl_alloc_mout: map placement queue overflow");
 
   // Writeback packets
   a_wbk_one_page :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wbk_ready && i_wbk_valid && lock_r |->
-      i_wbk.segment == packet_segment_r && i_wbk.mslot == packet_mslot_r &&
-      i_wbk.forced == packet_forced_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_wbk_ready && i_wbk_valid && lock_r |-> i_wbk.segment == packet_segment_r &&
+      i_wbk.mslot == packet_mslot_r && i_wbk.forced == packet_forced_r)
   else $error("cfl_alloc_mout: writeback changed segment, slot or force mid-page");
 
   a_wbk_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wbk_ready && i_wbk_valid |-> i_wbk.last == (packet_beats_r == SEG_ENTRIES / 4 - 1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_wbk_ready && i_wbk_valid |-> i_wbk.last == (packet_beats_r == SEG_ENTRIES / 4 - 1))
   else $error("cfl_alloc_mout: writeback of other than one map page");
 
   a_wbk_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wbk_valid |-> int'(i_wbk.mslot) < MSLOT_SUMMARY_BASE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_wbk_valid |-> int'(i_wbk.mslot) < MSLOT_SUMMARY_BASE)
   else $error("cfl_alloc_mout: writeback into metadata slot %0d", i_wbk.mslot);
 
   // Handshakes
   a_mout_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mout_tvalid && !i_mout_tready |=> o_mout_tvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mout_tvalid && !i_mout_tready |=> o_mout_tvalid && $stable(
       o_mout_tdata
   ) && $stable(
       o_mout_tlast
@@ -302,8 +308,9 @@ module cfl_alloc_mout
   else $error("cfl_alloc_mout: metadata beat changed before it was taken");
 
   a_map_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_map_valid && !i_map_ready |=> o_map_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_map_valid && !i_map_ready |=> o_map_valid && $stable(
       o_map_segment
   ) && $stable(
       o_map_mslot

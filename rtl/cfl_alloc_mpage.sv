@@ -125,17 +125,22 @@ module cfl_alloc_mpage
   assign redo_count = redo_wr_r - redo_rd_r;
 
   a_redo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(redo_count) <= REDO_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(redo_count) <= REDO_DEPTH)
   else $error("cfl_alloc_mpage: queue of map pages to place again overflows");
 
   a_redo_writeback_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_redo_valid |-> int'(i_redo_mslot) >= MSLOT_WBT_BASE && int'(i_redo_mslot) < MSLOT_SUMMARY_BASE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_redo_valid |-> int'(i_redo_mslot) >= MSLOT_WBT_BASE &&
+      int'(i_redo_mslot) < MSLOT_SUMMARY_BASE)
   else $error("cfl_alloc_mpage: map page in metadata slot %0d placed again", i_redo_mslot);
 
   a_map_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_map_valid && !i_map_ready && !redo_waiting |=> o_map_valid && (redo_waiting || $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_map_valid && !i_map_ready && !redo_waiting |=> o_map_valid && (redo_waiting || $stable(
       o_map_segment
   )))
   else $error("cfl_alloc_mpage: map page changed before it was placed");

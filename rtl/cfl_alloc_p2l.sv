@@ -145,20 +145,27 @@ module cfl_alloc_p2l
 
 `ifndef SYNTHESIS
   a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= QUEUE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(queue_count) <= QUEUE_DEPTH)
   else $error("cfl_alloc_p2l %0d: summary queue overflow", STREAM);
 
   a_no_write_while_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reading_r |-> !i_write && !write_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) reading_r |-> !i_write && !write_r)
   else $error("cfl_alloc_p2l %0d: P2L write during summary read", STREAM);
 
   a_no_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !reading_r && queue_count == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start |-> !reading_r && queue_count == '0)
   else $error("cfl_alloc_p2l %0d: summary started while the last one is out", STREAM);
 
   a_summary_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_summary_valid && !i_summary_ready |=> o_summary_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_summary_valid && !i_summary_ready |=> o_summary_valid && $stable(
       o_summary_data
   ) && $stable(
       o_summary_last

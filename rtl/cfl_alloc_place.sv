@@ -489,7 +489,9 @@ module cfl_alloc_place
 
 `ifndef SYNTHESIS
   a_dir_update_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dir_answered_valid |-> $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) dir_answered_valid |-> $countones(
       dir_answered_match
   ) == 1)
   else
@@ -499,12 +501,17 @@ module cfl_alloc_place
     );
 
   a_single_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(map_place_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      map_place_valid
+  ))
   else $error("cfl_alloc_place: map page placed in two streams");
 
   a_reloc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reloc_valid && !o_reloc_ready |=> i_reloc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_reloc_valid && !o_reloc_ready |=> i_reloc_valid && $stable(
       i_reloc
   ))
   else $error("cfl_alloc_place: relocation request changed before it was taken");
@@ -519,18 +526,21 @@ module cfl_alloc_place
   end
 
   a_credit_every_unit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(o_credit_add) + int'(o_credit_sub) == units_placed_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(o_credit_add) + int'(o_credit_sub) == units_placed_r)
   else $error("cfl_alloc_place: placed units and pacing credit disagree");
 
   a_credit_sub_relocations :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(o_credit_sub) == int'(placed_valid_r) + forced_placed_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(o_credit_sub) == int'(placed_valid_r) + forced_placed_r)
   else $error("cfl_alloc_place: relocation credit does not match the relocations placed");
 
   a_forced_in_map_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (placed_forced & ~(STREAMS_USED'(1) << MAP_STREAM)) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (placed_forced & ~(STREAMS_USED'(1) << MAP_STREAM)) == '0)
   else $error("cfl_alloc_place: forced map page placed outside the map stream");
 `endif
 

@@ -321,42 +321,58 @@ module cfl_alloc_prog
 
   // Group IDs
   a_gid_free_in_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_gid_free_valid |-> !gid_free_r[i_gid_free])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gid_free_valid |-> !gid_free_r[i_gid_free])
   else $error("cfl_alloc_prog: group ID %0d freed while free", i_gid_free);
 
   a_gid_start_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> gid_free_r[free_gid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) start |-> gid_free_r[free_gid])
   else $error("cfl_alloc_prog: group started without a free ID");
 
   a_gid_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(gid_count_r) == $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(gid_count_r) == $countones(
       gid_free_r
   ))
   else $error("cfl_alloc_prog: free group ID count %0d is wrong", gid_count_r);
 
   a_gid_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> int'(gid_count_r) > GID_RESERVE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) issue |-> int'(gid_count_r) > GID_RESERVE)
   else $error("cfl_alloc_prog: program took a group ID held for dropped groups");
 
   // Groups and beats
   a_group_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      busy_r |-> selected_valid && selected_sb == held_sb_r && selected_page == held_page_r &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) busy_r |-> selected_valid && selected_sb == held_sb_r && selected_page == held_page_r &&
       selected_die == held_die_r)
   else $error("cfl_alloc_prog: stream %0d changed its group mid-issue", select_r);
 
   a_pop_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_group_pop))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      o_group_pop
+  ))
   else $error("cfl_alloc_prog: two groups popped in one cycle");
 
   // Die credits
   a_credit_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_prog_credit & credit_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (i_prog_credit & credit_r) == '0)
   else $error("cfl_alloc_prog: credit returned to a die that holds one");
 
   a_credit_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> |(credit_r & record_die_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) issue |-> |(credit_r & record_die_hit))
   else $error("cfl_alloc_prog: program group started on die %0d without its credit", o_record_die);
 
   logic [DIES-1:0] beat_die_hit;
@@ -368,17 +384,21 @@ module cfl_alloc_prog
   end
 
   a_credit_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_prog_valid |-> (credit_r & beat_die_hit) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_prog_valid |-> (credit_r & beat_die_hit) == '0)
   else $error("cfl_alloc_prog: program beat for die %0d outside a credit", o_prog.die);
 
   a_credit_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prog_valid |-> i_prog_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_prog_valid |-> i_prog_ready)
   else $error("cfl_alloc_prog: credited program beat for die %0d not taken", o_prog.die);
 
   a_prog_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_prog_valid && !i_prog_ready |=> o_prog_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_prog_valid && !i_prog_ready |=> o_prog_valid && $stable(
       o_prog
   ))
   else $error("cfl_alloc_prog: program beat changed before it was taken");

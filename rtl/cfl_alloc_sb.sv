@@ -481,8 +481,9 @@ module cfl_alloc_sb
   end
 
   a_erase_die_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_erase_done_valid |-> int'(i_erase_done.die) < DIES &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_erase_done_valid |-> int'(i_erase_done.die) < DIES &&
       !(hit[0] && die_done_r[0][i_erase_done.die]) && !(hit[1] && die_done_r[1][i_erase_done.die]))
   else
     $error(
@@ -508,7 +509,9 @@ module cfl_alloc_sb
   end
 
   a_read_only_rule :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_only_r == read_only_rule_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) read_only_r == read_only_rule_r)
   else $error("cfl_alloc_sb: read-only mode disagrees with the usable capacity");
 
   // Parameters
@@ -518,49 +521,68 @@ module cfl_alloc_sb
 
   // Pool
   a_pool_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pool_count_r) <= SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(pool_count_r) <= SUPERBLOCKS)
   else $error("cfl_alloc_sb: pool overflow");
 
   a_pool_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pool_fill |-> pool_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) pool_fill |-> pool_count_r != '0)
   else $error("cfl_alloc_sb: pool read while empty");
 
   a_grant_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_open_grant))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      o_open_grant
+  ))
   else $error("cfl_alloc_sb: two streams granted one superblock");
 
   a_grant_erased :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_erased)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) pop |-> head_erased)
   else $error("cfl_alloc_sb: unerased superblock granted");
 
   a_host_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_grant[HOST_STREAM] |-> int'(free_count) > int'(i_gc_reserve))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_open_grant[HOST_STREAM] |-> int'(free_count) > int'(i_gc_reserve))
   else $error("cfl_alloc_sb: host stream took a reserve superblock");
 
   // Erases
   a_erase_done_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_erase_done_valid |-> |hit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_erase_done_valid |-> |hit)
   else $error("cfl_alloc_sb: erase done for superblock %0d not being erased", i_erase_done.sb);
 
   a_erase_after_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_erase_valid |-> i_flash_live)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_erase_valid |-> i_flash_live)
   else $error("cfl_alloc_sb: erase before the flash side was seen idle");
 
   a_erase_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_erase_valid && !i_erase_ready |=> o_erase_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_erase_valid && !i_erase_ready |=> o_erase_valid && $stable(
       o_erase
   ))
   else $error("cfl_alloc_sb: erase request changed before it was taken");
 
   a_ecount_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ecount_update_r |-> !(&ecount_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) ecount_update_r |-> !(&ecount_r))
   else $error("cfl_alloc_sb: erase count of superblock %0d wraps", ecount_write_sb_r);
 
   a_release_superblock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid |-> int'(i_release.sb) < SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_valid |-> int'(i_release.sb) < SUPERBLOCKS)
   else $error("cfl_alloc_sb: release of superblock %0d past the pool", i_release.sb);
 
 `endif

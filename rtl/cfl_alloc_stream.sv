@@ -606,73 +606,90 @@ module cfl_alloc_stream
 
   // Programs of one superblock leave in placement order
   a_group_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_group_pop && issued_any_r && ready_sb_r == issued_sb_r |->      int'(ready_page_r) * DIES + int'(ready_die_r) == issued_group_r + 1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_group_pop && issued_any_r && ready_sb_r ==
+      issued_sb_r |-> int'(ready_page_r) * DIES + int'(ready_die_r) == issued_group_r + 1)
   else $error("cfl_alloc_stream %0d: die group issued out of placement order", STREAM);
 
   a_group_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_group_pop && (!issued_any_r || ready_sb_r != issued_sb_r) |->
-      ready_page_r == '0 && ready_die_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_group_pop &&
+      (!issued_any_r || ready_sb_r != issued_sb_r) |-> ready_page_r == '0 && ready_die_r == '0)
   else $error("cfl_alloc_stream %0d: superblock starts past its first die group", STREAM);
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_pop |-> o_group_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_group_pop |-> o_group_valid)
   else $error("cfl_alloc_stream %0d: pop without a ready group", STREAM);
 
   // Summary stream and P2L buffer
   a_open_on_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_grant |-> o_open_req)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_open_grant |-> o_open_req)
   else $error("cfl_alloc_stream %0d: superblock granted without a request", STREAM);
 
   // Superblocks marked for retirement
   a_no_place_in_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) place_real |-> !failed[tracker_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) place_real |-> !failed[tracker_r])
   else
     $error(
         "cfl_alloc_stream %0d: unit placed in superblock %0d marked for retirement", STREAM, sb_r
     );
 
   a_void_only_when_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_void |-> failed[tracker_r] && !place_real)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) place_void |-> failed[tracker_r] && !place_real)
   else $error("cfl_alloc_stream %0d: void unit in a live superblock", STREAM);
 
   // Padding
   a_pad_after_ready_units :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_pad && !(i_map_valid && map_needs_pad) |-> !i_map_valid && !data_waiting)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) place_pad && !(i_map_valid && map_needs_pad) |-> !i_map_valid && !data_waiting)
   else $error("cfl_alloc_stream %0d: pad placed ahead of a waiting unit", STREAM);
 
   a_pad_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pad_wait_r) <= PAD_WAIT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(pad_wait_r) <= PAD_WAIT)
   else $error("cfl_alloc_stream %0d: pad wait count past its limit", STREAM);
 
   a_held_unit_fills_pad :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_data && i_unit_hold |-> pad_pending_r && i_unit_pad_fill)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) place_data && i_unit_hold |-> pad_pending_r && i_unit_pad_fill)
   else $error("cfl_alloc_stream %0d: held unit placed outside a padded die group", STREAM);
 
   // Map pages
   a_map_page_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      place_map_first && MAP_PAGE_WHOLE |-> unit_r == '0 && !plane_page_summary)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) place_map_first && MAP_PAGE_WHOLE |-> unit_r == '0 && !plane_page_summary)
   else $error("cfl_alloc_stream %0d: map page not aligned to a plane page", STREAM);
 
   if (MAP_PAGE_WHOLE) begin : g_map_page_rest
     a_map_page_rest :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        place_map_rest |-> unit_r == map_unit_r && unit_r != '0 && !sb_end)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) place_map_rest |-> unit_r == map_unit_r && unit_r != '0 && !sb_end)
     else $error("cfl_alloc_stream %0d: map page split across plane pages", STREAM);
   end else begin : g_map_page_unit
     a_map_page_unit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !place_map_rest)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) !place_map_rest)
     else $error("cfl_alloc_stream %0d: map page of one unit placed in parts", STREAM);
   end
 
   a_map_page_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      map_active_r && !place_map_rest |-> !place_real && !i_open_grant)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) map_active_r && !place_map_rest |-> !place_real && !i_open_grant)
   else $error("cfl_alloc_stream %0d: other unit placed inside a map page", STREAM);
 `endif
 

@@ -241,15 +241,17 @@ module cfl_alloc_track
 
   // Closing
   a_close_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close_take |-> placed_units_r[close_tracker] == UNITS &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) close_take |-> placed_units_r[close_tracker] == UNITS &&
       done_groups_r[close_tracker] * DG_UNITS == UNITS && owed_r[close_tracker] == '0)
   else
     $error("cfl_alloc_track %0d: superblock %0d closed with work outstanding", STREAM, o_close_sb);
 
   a_retire_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire_take |-> done_groups_r[retire_tracker] * DG_UNITS == placed_units_r[retire_tracker] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) retire_take |-> done_groups_r[retire_tracker] * DG_UNITS == placed_units_r[retire_tracker] &&
       int'(issued_r[retire_tracker]) != 0 &&
       int'(issued_r[retire_tracker]) * DG_UNITS <= placed_units_r[retire_tracker])
   else
@@ -270,12 +272,15 @@ module cfl_alloc_track
   end
 
   a_retire_fails_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire_take |-> fails_issued)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) retire_take |-> fails_issued)
   else $error("cfl_alloc_track %0d: failed die group listed past the issued ones", STREAM);
 
   a_retire_fails_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire_take |-> failed_r[retire_tracker] && o_retire_fail_valid[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) retire_take |-> failed_r[retire_tracker] && o_retire_fail_valid[0])
   else
     $error(
         "cfl_alloc_track %0d: superblock %0d retired without a failed group", STREAM, o_retire_sb
@@ -283,19 +288,23 @@ module cfl_alloc_track
 
   // Counts
   a_pending_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_done_valid |-> valid_r[i_done_tracker] && pending_r[i_done_tracker] != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_done_valid |-> valid_r[i_done_tracker] && pending_r[i_done_tracker] != '0)
   else $error("cfl_alloc_track %0d: program done without a pending group", STREAM);
 
   a_owed_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cas_answered_valid |-> valid_r[i_cas_answered_tracker] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_cas_answered_valid |-> valid_r[i_cas_answered_tracker] &&
       (owed_r[i_cas_answered_tracker] != '0 ||
-      (i_cas_owed_valid && i_cas_owed_tracker == i_cas_answered_tracker)))
+       (i_cas_owed_valid && i_cas_owed_tracker == i_cas_answered_tracker)))
   else $error("cfl_alloc_track %0d: CAS answer without an owed CAS", STREAM);
 
   a_dir_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dir_answered_valid |-> $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_dir_answered_valid |-> $countones(
       dir_answered
   ) <= 1 && (dir_answered == '0 || owed_r[first_set(
       dir_answered
@@ -308,35 +317,41 @@ module cfl_alloc_track
     );
 
   a_dir_owed_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dir_owed_valid |-> valid_r[i_dir_owed_tracker])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_dir_owed_valid |-> valid_r[i_dir_owed_tracker])
   else $error("cfl_alloc_track %0d: directory update owed by a free tracker", STREAM);
 
   a_parked_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_replayed_valid |-> valid_r[i_replayed_tracker] && failed_r[i_replayed_tracker] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_replayed_valid |-> valid_r[i_replayed_tracker] && failed_r[i_replayed_tracker] &&
       parked_r[i_replayed_tracker] != '0)
   else $error("cfl_alloc_track %0d: replay of a group that was not parked", STREAM);
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write_open |-> !(&pending_r[i_write_tracker]) && !(&owed_r[i_write_tracker]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_write_open |-> !(&pending_r[i_write_tracker]) && !(&owed_r[i_write_tracker]))
   else $error("cfl_alloc_track %0d: tracker count overflow", STREAM);
 
   // Failures
   a_fail_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fail_valid |-> valid_r[i_fail_tracker] && pending_r[i_fail_tracker] != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_fail_valid |-> valid_r[i_fail_tracker] && pending_r[i_fail_tracker] != '0)
   else $error("cfl_alloc_track %0d: failure of a superblock with no program pending", STREAM);
 
   a_park_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_done_valid && i_done_park |-> failed_r[i_done_tracker])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_done_valid && i_done_park |-> failed_r[i_done_tracker])
   else $error("cfl_alloc_track %0d: group parked in a superblock not marked", STREAM);
 
   a_issue_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_issue_valid |-> valid_r[i_issue_tracker] && pending_r[i_issue_tracker] != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_issue_valid |-> valid_r[i_issue_tracker] && pending_r[i_issue_tracker] != '0)
   else $error("cfl_alloc_track %0d: program issued for a free tracker", STREAM);
 `endif
 

@@ -483,95 +483,117 @@ module cfl_alloc_wbuf
 
   // Pointer order
   a_head_ahead_of_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= PTR_W'(WB_ENTRIES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) used <= PTR_W'(WB_ENTRIES))
   else $error("cfl_alloc_wbuf: tail passed head");
 
   a_place_between :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (place_r - tail_r) <= used && (fetch_r - place_r) <= (head_r - place_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (place_r - tail_r) <= used && (fetch_r - place_r) <= (head_r - place_r))
   else $error("cfl_alloc_wbuf: place or fetch pointer outside the table");
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate |-> used < PTR_W'(WB_ENTRIES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) allocate |-> used < PTR_W'(WB_ENTRIES))
   else $error("cfl_alloc_wbuf: allocation into a full table");
 
   a_clean_on_allocate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      allocate |-> !committed_r[head_r[WBI_W-1:0]] && !programmed_r[head_r[WBI_W-1:0]] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) allocate |-> !committed_r[head_r[WBI_W-1:0]] && !programmed_r[head_r[WBI_W-1:0]] &&
       !freed_r[head_r[WBI_W-1:0]] && !pad_request_r[head_r[WBI_W-1:0]])
   else $error("cfl_alloc_wbuf: allocated entry %0d has stale flags", head_r[WBI_W-1:0]);
 
   // Commits, programs and answers
   a_commit_in_use :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      commit_q_valid_r |-> (int'(commit_distance) < int'(used)) &&
-      !committed_r[commit_q_wbi_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) commit_q_valid_r |-> (int'(commit_distance) < int'(used)) && !committed_r[commit_q_wbi_r])
   else
     $error("cfl_alloc_wbuf: commit of entry %0d not allocated or committed twice", commit_q_wbi_r);
 
   a_programmed_placed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      programmed_take |-> (int'(programmed_distance) < int'(placed_count)) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) programmed_take |-> (int'(programmed_distance) < int'(placed_count)) &&
       !programmed_r[mark_wbi_r])
   else $error("cfl_alloc_wbuf: program done for entry %0d not placed or done twice", mark_wbi_r);
 
   a_answer_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_answer_valid |-> committed_r[i_answer_wbi] && programmed_r[i_answer_wbi] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_answer_valid |-> committed_r[i_answer_wbi] && programmed_r[i_answer_wbi] &&
       !freed_r[i_answer_wbi])
   else $error("cfl_alloc_wbuf: CAS answer for entry %0d that owes none", i_answer_wbi);
 
   a_cas_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cas_pop |-> committed_r[o_acas.id] && programmed_r[o_acas.id])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) cas_pop |-> committed_r[o_acas.id] && programmed_r[o_acas.id])
   else $error("cfl_alloc_wbuf: CAS for entry %0d before its commit", o_acas.id);
 
   a_single_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_push && programmed_push))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !(commit_push && programmed_push))
   else $error("cfl_alloc_wbuf: two pushes into the CAS-ready queue");
 
   // Queues
   a_ready_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_count <= PTR_W'(WB_ENTRIES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) ready_count <= PTR_W'(WB_ENTRIES))
   else $error("cfl_alloc_wbuf: CAS-ready queue overflow");
 
   a_cas_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(cas_count) <= CAS_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(cas_count) <= CAS_DEPTH)
   else $error("cfl_alloc_wbuf: CAS queue overflow");
 
   a_feed_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(feed_count) <= FEED_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(feed_count) <= FEED_DEPTH)
   else $error("cfl_alloc_wbuf: feed queue overflow");
 
   a_feed_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_feed_valid && !o_feed_redo |-> o_feed_wbi == place_index)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_feed_valid && !o_feed_redo |-> o_feed_wbi == place_index)
   else $error("cfl_alloc_wbuf: feed out of allocation order");
 
   // Entries placed again
   a_redo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (redo_wr_r - redo_rd_r) <= PTR_W'(WB_ENTRIES) && int'(redo_feed_count) <= REDO_FEED_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (redo_wr_r - redo_rd_r) <= PTR_W'(WB_ENTRIES) && int'(redo_feed_count) <= REDO_FEED_DEPTH)
   else $error("cfl_alloc_wbuf: re-placement queue overflow");
 
   a_redo_placed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_redo_valid |-> (int'(redo_distance) < int'(placed_count)) && !programmed_r[i_redo_wbi] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_redo_valid |-> (int'(redo_distance) < int'(placed_count)) && !programmed_r[i_redo_wbi] &&
       !freed_r[i_redo_wbi])
   else $error("cfl_alloc_wbuf: entry %0d placed again but not placed or already done", i_redo_wbi);
 
   // Handshakes
   a_acas_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_acas_valid && !i_acas_ready |=> o_acas_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_acas_valid && !i_acas_ready |=> o_acas_valid && $stable(
       o_acas
   ))
   else $error("cfl_alloc_wbuf: CAS request changed before it was taken");
 
   // An entry placed again may take over from a new entry that waits
   a_feed_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_feed_valid && !i_feed_ready |=> o_feed_valid && (o_feed_redo || $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_feed_valid && !i_feed_ready |=> o_feed_valid && (o_feed_redo || $stable(
       o_feed_wbi
   )))
   else $error("cfl_alloc_wbuf: feed entry changed before it was taken");

@@ -511,20 +511,25 @@ module cfl_cmd
 
 `ifndef SYNTHESIS
   property p_rsp_busy_tag;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid |-> tag_state_r[o_rsp.tag] == TAG_SENT;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_rsp_valid |-> tag_state_r[o_rsp.tag] == TAG_SENT;
   endproperty
   a_rsp_busy_tag :
   assert property (p_rsp_busy_tag);
 
   property p_done_expected;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        done_valid |-> (tag_state_r[done_tag] == TAG_UNITS) && (units_left_r[done_tag] != '0);
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) done_valid |-> (tag_state_r[done_tag] == TAG_UNITS) && (units_left_r[done_tag] != '0);
   endproperty
   a_done_expected :
   assert property (p_done_expected);
 
   property p_unit_tag_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) unit_valid |-> tag_state_r[unit_tag] == TAG_UNITS;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) unit_valid |-> tag_state_r[unit_tag] == TAG_UNITS;
   endproperty
   a_unit_tag_busy :
   assert property (p_unit_tag_busy);
@@ -538,13 +543,17 @@ module cfl_cmd
   end
 
   property p_hmr_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_hmr_valid |-> tag_state_r[i_hmr.tag] == TAG_HOST_MAP;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_hmr_valid |-> tag_state_r[i_hmr.tag] == TAG_HOST_MAP;
   endproperty
   a_hmr_expected :
   assert property (p_hmr_expected);
 
   property p_hmc_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_hmc_valid && !i_hmc_ready |=> o_hmc_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_hmc_valid && !i_hmc_ready |=> o_hmc_valid && $stable(
         o_hmc
     );
   endproperty
@@ -552,19 +561,25 @@ module cfl_cmd
   assert property (p_hmc_stable);
 
   property p_hmc_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) act_host_map_send |-> !hmc_full;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) act_host_map_send |-> !hmc_full;
   endproperty
   a_hmc_no_overflow :
   assert property (p_hmc_no_overflow);
 
   property p_hmc_tag_waits;
-    @(posedge i_clk) disable iff (!i_rst_n) o_hmc_valid |-> tag_state_r[o_hmc.tag] == TAG_HOST_MAP;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_hmc_valid |-> tag_state_r[o_hmc.tag] == TAG_HOST_MAP;
   endproperty
   a_hmc_tag_waits :
   assert property (p_hmc_tag_waits);
 
   property p_flush_pad_owner;
-    @(posedge i_clk) disable iff (!i_rst_n) (flush_pad_r & ~flush_waiting) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) (flush_pad_r & ~flush_waiting) == '0;
   endproperty
   a_flush_pad_owner :
   assert property (p_flush_pad_owner);

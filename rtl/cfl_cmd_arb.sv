@@ -52,7 +52,9 @@ module cfl_cmd_arb #(
 
 `ifndef SYNTHESIS
   property p_grant_onehot;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_valid |-> $onehot(
         o_grant
     );
   endproperty
@@ -60,7 +62,9 @@ module cfl_cmd_arb #(
   assert property (p_grant_onehot);
 
   property p_grant_requested;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_request) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) (o_grant & ~i_request) == '0;
   endproperty
   a_grant_requested :
   assert property (p_grant_requested);
@@ -85,7 +89,9 @@ module cfl_cmd_arb #(
 
   for (genvar index = 0; index < REQUESTERS; index++) begin : g_fair
     property p_fair;
-      @(posedge i_clk) disable iff (!i_rst_n) passed_r[index] < (INDEX_W + 1)'(REQUESTERS);
+      @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+          !i_rst_n
+      )) passed_r[index] < (INDEX_W + 1)'(REQUESTERS);
     endproperty
     a_fair :
     assert property (p_fair);

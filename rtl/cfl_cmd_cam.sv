@@ -434,7 +434,9 @@ module cfl_cmd_cam
 
 `ifndef SYNTHESIS
   property p_insert_into_free;
-    @(posedge i_clk) disable iff (!i_rst_n) insert |-> $onehot(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) insert |-> $onehot(
         insert_grant & free
     );
   endproperty

@@ -89,13 +89,17 @@ module cfl_cmd_hazard
   end
 
   property p_dep_consistent;
-    @(posedge i_clk) disable iff (!i_rst_n) dep_bad == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) dep_bad == '0;
   endproperty
   a_dep_consistent :
   assert property (p_dep_consistent);
 
   property p_conflicts_serialized;
-    @(posedge i_clk) disable iff (!i_rst_n) order_bad == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) order_bad == '0;
   endproperty
   a_conflicts_serialized :
   assert property (p_conflicts_serialized);

@@ -86,7 +86,9 @@ module cfl_cmd_issue #(
 
 `ifndef SYNTHESIS
   property p_payload_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_valid && !i_ready |=> o_valid && $stable(
         o_payload
     );
   endproperty
@@ -94,7 +96,9 @@ module cfl_cmd_issue #(
   assert property (p_payload_stable);
 
   property p_pick_requested;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_picked & ~i_request) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) (o_picked & ~i_request) == '0;
   endproperty
   a_pick_requested :
   assert property (p_pick_requested);

@@ -101,8 +101,9 @@ module cfl_cmd_pad
 
 `ifndef SYNTHESIS
   property p_padw_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_padw_valid && !i_padw_ready |=> o_padw_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_padw_valid && !i_padw_ready |=> o_padw_valid && $stable(
         o_padw_wbi
     );
   endproperty

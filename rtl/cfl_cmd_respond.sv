@@ -83,7 +83,9 @@ module cfl_cmd_respond
 
 `ifndef SYNTHESIS
   property p_rsp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
         o_rsp
     );
   endproperty

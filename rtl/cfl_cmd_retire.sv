@@ -142,15 +142,17 @@ module cfl_cmd_retire
 
 `ifndef SYNTHESIS
   property p_fallback_joined;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        exit_valid_r && i_exit_fallback |-> i_exit_joined
-        && (i_exit_op == HOP_HMREAD);
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) exit_valid_r && i_exit_fallback |-> i_exit_joined && (i_exit_op == HOP_HMREAD);
   endproperty
   a_fallback_joined :
   assert property (p_fallback_joined);
 
   property p_one_result;
-    @(posedge i_clk) disable iff (!i_rst_n) exit_valid_r |-> $onehot0(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) exit_valid_r |-> $onehot0(
         {i_exit_lost, i_exit_read_fail, i_exit_integrity}
     );
   endproperty

@@ -120,14 +120,17 @@ module cfl_cmd_split
 `ifndef SYNTHESIS
   // The queue holds one command a tag, so a push never finds it full
   property p_queue_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> !queue_full;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_cmd_valid |-> !queue_full;
   endproperty
   a_queue_no_overflow :
   assert property (p_queue_no_overflow);
 
   property p_unit_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_unit_valid && !i_unit_ready |=> o_unit_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) o_unit_valid && !i_unit_ready |=> o_unit_valid && $stable(
         {o_unit_tag, o_unit_op, o_unit_lba, o_unit_slot}
     );
   endproperty

@@ -442,34 +442,41 @@ module cfl_cmd_units
 
 `ifndef SYNTHESIS
   property p_ursp_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) ursp_valid_r |-> state_r[ursp_r.uid] == UNIT_MAPPING;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) ursp_valid_r |-> state_r[ursp_r.uid] == UNIT_MAPPING;
   endproperty
   a_ursp_expected :
   assert property (p_ursp_expected);
 
   property p_joined_mapped;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        ursp_valid_r && ursp_r.joined |-> ursp_r.entry.kind == L2P_MAPPED
-        && !writer[ursp_r.uid];
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) ursp_valid_r && ursp_r.joined |-> ursp_r.entry.kind == L2P_MAPPED && !writer[ursp_r.uid];
   endproperty
   a_joined_mapped :
   assert property (p_joined_mapped);
 
   property p_hrd_done_expected;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        i_read_done_valid |-> state_r[i_read_done_uid] == UNIT_READING;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_read_done_valid |-> state_r[i_read_done_uid] == UNIT_READING;
   endproperty
   a_hrd_done_expected :
   assert property (p_hrd_done_expected);
 
   property p_pad_parked;
-    @(posedge i_clk) disable iff (!i_rst_n) (pad_r & ~parked) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) (pad_r & ~parked) == '0;
   endproperty
   a_pad_parked :
   assert property (p_pad_parked);
 
   property p_one_exit;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) $onehot0(
         exiting
     ) && (i_exit_valid == |exiting);
   endproperty
@@ -477,22 +484,27 @@ module cfl_cmd_units
   assert property (p_one_exit);
 
   property p_answer_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_answer_valid |-> state_r[i_answer_uid] == UNIT_VERIFYING;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_answer_valid |-> state_r[i_answer_uid] == UNIT_VERIFYING;
   endproperty
   a_answer_expected :
   assert property (p_answer_expected);
 
   property p_verify_host_map;
-    @(posedge i_clk) disable iff (!i_rst_n) i_hvr_valid |-> (op_r[i_hvr_uid] == HOP_HMREAD)
-        && (state_r[i_hvr_uid] == UNIT_VERIFY_ISSUE) && (i_hvr_lba == lba_r[i_hvr_uid]);
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_hvr_valid |-> (op_r[i_hvr_uid] == HOP_HMREAD) &&
+        (state_r[i_hvr_uid] == UNIT_VERIFY_ISSUE) && (i_hvr_lba == lba_r[i_hvr_uid]);
   endproperty
   a_verify_host_map :
   assert property (p_verify_host_map);
 
   property p_host_mapped_read;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        i_read_done_valid && host_mapped_r[i_read_done_uid] |-> joined_r[i_read_done_uid]
-        && !zero_r[i_read_done_uid];
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_read_done_valid &&
+        host_mapped_r[i_read_done_uid] |-> joined_r[i_read_done_uid] && !zero_r[i_read_done_uid];
   endproperty
   a_host_mapped_read :
   assert property (p_host_mapped_read);

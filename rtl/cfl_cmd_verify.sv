@@ -132,15 +132,18 @@ module cfl_cmd_verify
 
 `ifndef SYNTHESIS
   property p_answer_reason;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        i_hvr_rsp_valid && !i_hvr_rsp.pass |->
-        i_hvr_rsp.reason inside {HFB_TAG, HFB_TYPE, HFB_SUBREGION, HFB_DIRTY};
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_hvr_rsp_valid &&
+        !i_hvr_rsp.pass |-> i_hvr_rsp.reason inside {HFB_TAG, HFB_TYPE, HFB_SUBREGION, HFB_DIRTY};
   endproperty
   a_answer_reason :
   assert property (p_answer_reason);
 
   property p_answer_uid;
-    @(posedge i_clk) disable iff (!i_rst_n) i_hvr_rsp_valid |-> int'(i_hvr_rsp.uid) < ENTRIES;
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_hvr_rsp_valid |-> int'(i_hvr_rsp.uid) < ENTRIES;
   endproperty
   a_answer_uid :
   assert property (p_answer_uid);

@@ -536,50 +536,68 @@ module cfl_csr
 `ifndef SYNTHESIS
   // APB master protocol
   a_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && !i_penable |=> i_psel && i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_psel && !i_penable |=> i_psel && i_penable)
   else $error("cfl_csr: setup phase not followed by an access phase");
 
   a_access_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && i_penable && !o_pready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_psel && i_penable && !o_pready |=> $stable(
       {i_paddr, i_pwrite, i_pwdata, i_pstrb}
   ))
   else $error("cfl_csr: transfer changed before it completed");
 
   a_enable_with_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_penable |-> i_psel)
   else $error("cfl_csr: penable without psel");
 
   // Ready and error only in the access phase
   a_ready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_pready |-> i_psel && i_penable)
   else $error("cfl_csr: pready outside an access phase");
 
   a_error_with_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_pslverr |-> o_pready)
   else $error("cfl_csr: pslverr without pready");
 
   // Every access completes in two cycles
   a_two_cycle_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> o_pready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_psel && !i_penable |=> o_pready)
   else $error("cfl_csr: access phase with a wait state");
 
   // Sweep done is sticky between resets
   a_block_ready_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_block_ready |=> o_block_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_block_ready |=> o_block_ready)
   else $error("cfl_csr: block ready fell");
 
   // Counters never move backwards
   for (genvar n = 0; n < COUNTERS; n++) begin : g_counter_checks
     a_counter_monotonic :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[n] >= $past(count_r[n]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) count_r[n] >= $past(
+        count_r[n]
+    ))
     else $error("cfl_csr: counter %0d wrapped", n);
   end
 
   // Known outputs out of reset
   a_outputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !$isunknown(
       {o_pready, o_pslverr, o_block_ready, o_rotate_valid, o_clear_map_loss, o_cfg}
   ))
   else $error("cfl_csr: unknown output");

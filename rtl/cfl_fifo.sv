@@ -70,20 +70,25 @@ module cfl_fifo #(
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_push |-> !o_full || i_pop)
   else $error("cfl_fifo: push into a full FIFO");
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) i_pop |-> !o_empty)
   else $error("cfl_fifo: pop of an empty FIFO");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) count_r <= COUNT_W'(DEPTH));
 
   // The head entry stays until it is popped
   a_head_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_empty && !i_pop |=> !o_empty && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !o_empty && !i_pop |=> !o_empty && $stable(
       o_head
   ));
 `endif

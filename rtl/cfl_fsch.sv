@@ -632,53 +632,68 @@ module cfl_fsch
   end
 
   property p_held(valid, ready, payload);
-    @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
 
   a_uid_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hrd_accept |-> !uid_busy_r[i_hrd.uid]
-      || (o_hrd_done_valid && (o_hrd_done.uid == i_hrd.uid)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) hrd_accept |-> !uid_busy_r[i_hrd.uid] || (o_hrd_done_valid && (o_hrd_done.uid == i_hrd.uid)));
   a_uid_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hrd_done_valid |-> uid_busy_r[o_hrd_done.uid]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hrd_done_valid |-> uid_busy_r[o_hrd_done.uid]);
   a_mslot_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mrd_accept |-> !mslot_busy_r[i_mrd.mslot]
-      || (o_mrd_done_valid && (o_mrd_done.mslot == i_mrd.mslot)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) mrd_accept |-> !mslot_busy_r[i_mrd.mslot] ||
+      (o_mrd_done_valid && (o_mrd_done.mslot == i_mrd.mslot)));
   a_slot_read_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_valid && i_mrd.slot_read |-> i_mrd.ppa == '0
-      && int'(i_mrd.src_mslot) >= MSLOT_WBT_BASE && int'(i_mrd.src_mslot) < MSLOT_WBT_BASE + WBT_ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_mrd_valid && i_mrd.slot_read |-> i_mrd.ppa == '0 && int'(i_mrd.src_mslot) >=
+      MSLOT_WBT_BASE && int'(i_mrd.src_mslot) < MSLOT_WBT_BASE + WBT_ENTRIES);
   a_mslot_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mrd_done_valid |-> mslot_busy_r[o_mrd_done.mslot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mrd_done_valid |-> mslot_busy_r[o_mrd_done.mslot]);
   a_srd_mslot_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      srd_accept |-> !mslot_busy_r[i_srd.mslot]
-      || (o_srd_done_valid && (o_srd_done.mslot == i_srd.mslot)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) srd_accept |-> !mslot_busy_r[i_srd.mslot] ||
+      (o_srd_done_valid && (o_srd_done.mslot == i_srd.mslot)));
   a_srd_mslot_summary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_srd_valid |-> i_srd.mslot inside {META_SLOT_W'(MSLOT_GC_SUMMARY_BASE),
-      META_SLOT_W'(MSLOT_GC_SUMMARY_BASE + 1)});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_srd_valid |-> i_srd.mslot inside {META_SLOT_W'(MSLOT_GC_SUMMARY_BASE),
+                                         META_SLOT_W'(MSLOT_GC_SUMMARY_BASE + 1)});
   a_srd_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_srd_done_valid |-> mslot_busy_r[o_srd_done.mslot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_srd_done_valid |-> mslot_busy_r[o_srd_done.mslot]);
   a_fdesc_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      op_open_r |-> o_fdesc_valid && (o_fdesc.id == op_open_id_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) op_open_r |-> o_fdesc_valid && (o_fdesc.id == op_open_id_r));
   a_fdesc_stable :
   assert property (p_held(o_fdesc_valid, i_fdesc_ready, o_fdesc));
   a_fdesc_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fdesc_valid |-> o_flash_live);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_fdesc_valid |-> o_flash_live);
   a_die_id_available :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(die_request) && live_r |-> die_id_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) |(die_request) && live_r |-> die_id_any);
   a_ready_after_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_sweep_done |-> !(o_hrd_ready || o_mrd_ready || o_grd_ready || o_srd_ready
-      || o_prog_ready || o_erase_ready || o_fcomp_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !o_sweep_done |-> !(o_hrd_ready || o_mrd_ready || o_grd_ready || o_srd_ready || o_prog_ready ||
+                         o_erase_ready || o_fcomp_ready));
   a_hrd_stable :
   assert property (p_held(i_hrd_valid, o_hrd_ready, i_hrd));
   a_mrd_stable :
@@ -690,45 +705,59 @@ module cfl_fsch
   a_prog_stable :
   assert property (p_held(i_prog_valid, o_prog_ready, i_prog));
   a_prog_one_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      prog_accept && i_prog.plane == '0 |-> (group_held_r & prog_die_hit) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) prog_accept && i_prog.plane == '0 |-> (group_held_r & prog_die_hit) == '0);
   a_prog_credit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_prog_credit & ~group_held_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (o_prog_credit & ~group_held_r) == '0);
   a_prog_credit_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prog_valid |-> o_prog_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_valid |-> o_prog_ready);
   a_prog_seq_rises :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      prog_accept && i_prog.plane == '0 && (seq_seen_r & prog_die_hit) != '0 |->
-      seq_step != '0 && !seq_step[SEQ_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) prog_accept && i_prog.plane == '0 &&
+      (seq_seen_r & prog_die_hit) != '0 |-> seq_step != '0 && !seq_step[SEQ_W-1]);
   a_erase_stable :
   assert property (p_held(i_erase_valid, o_erase_ready, i_erase));
   a_hrd_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hrd_valid && !i_hrd.zero |-> int'(i_hrd.ppa.die) < DIES
-      && int'(i_hrd.ppa.sb) < SUPERBLOCKS && int'(i_hrd.ppa.page) < PAGES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_hrd_valid && !i_hrd.zero |-> int'(i_hrd.ppa.die) < DIES &&
+      int'(i_hrd.ppa.sb) < SUPERBLOCKS && int'(i_hrd.ppa.page) < PAGES);
   a_mrd_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_valid && !i_mrd.slot_read |-> int'(i_mrd.ppa.die) < DIES
-      && int'(i_mrd.ppa.sb) < SUPERBLOCKS && int'(i_mrd.ppa.page) < PAGES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_mrd_valid && !i_mrd.slot_read |-> int'(i_mrd.ppa.die) < DIES &&
+      int'(i_mrd.ppa.sb) < SUPERBLOCKS && int'(i_mrd.ppa.page) < PAGES);
   a_grd_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grd_valid |-> int'(i_grd.ppa.die) < DIES
-      && int'(i_grd.ppa.sb) < SUPERBLOCKS && int'(i_grd.ppa.page) < PAGES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_grd_valid |-> int'(i_grd.ppa.die) < DIES && int'(i_grd.ppa.sb) < SUPERBLOCKS &&
+      int'(i_grd.ppa.page) < PAGES);
   a_srd_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_srd_valid |-> int'(i_srd.ppa.die) < DIES
-      && int'(i_srd.ppa.sb) < SUPERBLOCKS && int'(i_srd.ppa.page) < PAGES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_srd_valid |-> int'(i_srd.ppa.die) < DIES && int'(i_srd.ppa.sb) < SUPERBLOCKS &&
+      int'(i_srd.ppa.page) < PAGES);
   a_prog_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_valid |-> int'(i_prog.die) < DIES
-      && int'(i_prog.sb) < SUPERBLOCKS && int'(i_prog.page) < PAGES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_valid |-> int'(i_prog.die) < DIES && int'(i_prog.sb) < SUPERBLOCKS &&
+      int'(i_prog.page) < PAGES);
   a_prog_oob :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prog_valid |-> prog_oob_legal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_valid |-> prog_oob_legal);
   a_map_page_size :
   assert property (@(posedge i_clk) SEG_ENTRIES * 4 == MAP_PAGE_UNITS * 4096);
   a_erase_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_erase_valid |-> int'(i_erase.die) < DIES && int'(i_erase.sb) < SUPERBLOCKS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_erase_valid |-> int'(i_erase.die) < DIES && int'(i_erase.sb) < SUPERBLOCKS);
 `endif
 
 endmodule

@@ -650,52 +650,74 @@ module cfl_fsch_dieq
   end
 
   a_outstanding_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      outstanding_r <= OUT_W'(MAX_OUTSTANDING));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) outstanding_r <= OUT_W'(MAX_OUTSTANDING));
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_request);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_grant |-> o_request);
   a_take_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> busy_r && !i_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_take |-> busy_r && !i_grant);
   a_done_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_done |-> outstanding_r != '0);
   a_group_gid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_push && group_open_r |-> i_prog.gid == group_gid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_push && group_open_r |-> i_prog.gid == group_gid_r);
   a_group_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) groups_r <= GROUP_W'(PROG_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) groups_r <= GROUP_W'(PROG_DEPTH));
   a_prog_group_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grant && plan_class_r == CLASS_W'(CLASS_PROG) |-> groups_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_grant && plan_class_r == CLASS_W'(CLASS_PROG) |-> groups_r != '0);
   a_plan_has_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      plan_valid_r && plan_class_r != CLASS_W'(CLASS_PROG) |-> plan_rest_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) plan_valid_r && plan_class_r != CLASS_W'(CLASS_PROG) |-> plan_rest_r != '0);
   a_hrd_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hrd_push |-> int'(i_hrd.ppa.plane) < PLANES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_hrd_push |-> int'(i_hrd.ppa.plane) < PLANES);
   a_grd_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grd_push |-> int'(i_grd.ppa.plane) < PLANES && i_grd.unit_mask != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_grd_push |-> int'(i_grd.ppa.plane) < PLANES && i_grd.unit_mask != '0);
   a_srd_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_srd_push |-> int'(i_srd.ppa.plane) < PLANES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_srd_push |-> int'(i_srd.ppa.plane) < PLANES);
   a_summary_plan_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      busy_r && plan_class_r == CLASS_W'(CLASS_GREAD) && plan_summary_r |-> !sr_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) busy_r && plan_class_r == CLASS_W'(CLASS_GREAD) && plan_summary_r |-> !sr_empty);
   a_mrd_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mrd_push |-> int'(i_mrd_ppa.plane) < PLANES
-      && int'(i_mrd_ppa.unit) + MAP_PAGE_UNITS <= UNITS_PER_PAGE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_mrd_push |-> int'(i_mrd_ppa.plane) < PLANES &&
+      int'(i_mrd_ppa.unit) + MAP_PAGE_UNITS <= UNITS_PER_PAGE);
   a_prog_plane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_push |-> int'(i_prog.plane) < PLANES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_push |-> int'(i_prog.plane) < PLANES);
   a_hrd_not_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hrd_push |-> !i_hrd.zero);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_hrd_push |-> !i_hrd.zero);
   a_prog_die :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_prog_push |-> i_prog.die == DIE_W'(DIE) && int'(i_prog.stream) < STREAMS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_prog_push |-> i_prog.die == DIE_W'(DIE) && int'(i_prog.stream) < STREAMS);
   a_prog_granted_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grant && plan_class_r == CLASS_W'(CLASS_PROG) |-> !pr_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_grant && plan_class_r == CLASS_W'(CLASS_PROG) |-> !pr_empty);
   a_group_depth :
   assert property (@(posedge i_clk) PROG_DEPTH >= PLANES);
 `endif

@@ -78,8 +78,9 @@ module cfl_fsch_hdone
   a_depth_power_of_two :
   assert property (@(posedge i_clk) (DEPTH & (DEPTH - 1)) == 0);
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(count_r) + int'(added) <= DEPTH + int'(pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(count_r) + int'(added) <= DEPTH + int'(pop));
 `endif
 
 endmodule

@@ -62,17 +62,27 @@ module cfl_fsch_idfree #(
   end
 
   a_alloc_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_any);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) i_alloc |-> o_any);
   a_free_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> count_r < COUNT_W'(COUNT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_free |-> count_r < COUNT_W'(COUNT));
   a_free_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> int'(i_free_id) < COUNT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_free |-> int'(i_free_id) < COUNT);
   a_no_double_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_set_r[i_free_id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_free |-> !free_set_r[i_free_id]);
   a_alloc_is_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> free_set_r[o_id]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc |-> free_set_r[o_id]);
   a_any_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_any == (free_set_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_any == (free_set_r != '0));
 `endif
 
 endmodule

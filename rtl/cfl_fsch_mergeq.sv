@@ -143,19 +143,29 @@ module cfl_fsch_mergeq #(
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) i_push |-> o_room);
   a_remove_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_remove & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (i_remove & ~valid_r) == '0);
   a_one_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_any |-> $onehot(head));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_any |-> $onehot(
+      head
+  ));
   a_head_selected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head & ~o_select) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (head & ~o_select) == '0);
   a_select_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_select & ~valid_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (o_select & ~valid_r) == '0);
   a_age_total_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) age_consistent);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) age_consistent);
   a_select_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_distinct);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) select_distinct);
 `endif
 
 endmodule

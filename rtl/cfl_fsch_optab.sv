@@ -308,30 +308,39 @@ module cfl_fsch_optab
 
 `ifndef SYNTHESIS
   a_alloc_die_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid && !i_alloc_id[OPID_W-1]
-      |-> int'(i_alloc_id[OPID_W-2:0]) < DIE_OPS && !op_valid_r[i_alloc_id[DIE_OP_W-1:0]]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc_valid && !i_alloc_id[OPID_W-1] |-> int'(i_alloc_id[OPID_W-2:0]) < DIE_OPS &&
+      !op_valid_r[i_alloc_id[DIE_OP_W-1:0]]);
   a_alloc_zero_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid && i_alloc_id[OPID_W-1]
-      |-> int'(i_alloc_id[OPID_W-2:0]) < ZERO_OPS && !zero_valid_r[i_alloc_id[ZERO_OP_W-1:0]]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc_valid && i_alloc_id[OPID_W-1] |-> int'(i_alloc_id[OPID_W-2:0]) < ZERO_OPS &&
+      !zero_valid_r[i_alloc_id[ZERO_OP_W-1:0]]);
   a_route_allocated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_route_valid |-> op_valid_r[i_route_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_route_valid |-> op_valid_r[i_route_index]);
   a_route_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
       {match_read, match_taken, match_done, match_zero}
   ));
   a_beat_accounted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_valid_r |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) comp_valid_r |-> $onehot(
       {routed, live_beat && !routed, comp_stale_r}
   ));
   a_read_beats_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      match_read && comp_r.last |-> (entry_pending & ~plane_bit) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) match_read && comp_r.last |-> (entry_pending & ~plane_bit) == '0);
   a_host_read_units :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      match_read && entry_class == CLASS_W'(CLASS_HREAD) |-> entry_units != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) match_read && entry_class == CLASS_W'(CLASS_HREAD) |-> entry_units != '0);
 `endif
 
 endmodule

@@ -669,59 +669,73 @@ module cfl_gc_bank
   end
 
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == B_IDLE))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start |-> (state_r == B_IDLE))
   else $error("cfl_gc_bank: load started on a busy bank");
 
   a_beats_only_loading :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_beat_valid && (state_r == B_LOAD) && !done_seen_r |-> (beat_count_r != BEAT_CNT_W'(BEATS)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_beat_valid && (state_r == B_LOAD) && !done_seen_r |-> (beat_count_r != BEAT_CNT_W'(BEATS)))
   else $error("cfl_gc_bank: more than %0d summary beats", BEATS);
 
   a_last_on_final_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_we |-> (i_beat_last == (beat_count_r == BEAT_CNT_W'(BEATS - 1))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) beat_we |-> (i_beat_last == (beat_count_r == BEAT_CNT_W'(BEATS - 1))))
   else $error("cfl_gc_bank: summary last flag on beat %0d", beat_count_r);
 
   a_buckets_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(bucket_count_r) <= BUCKETS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(bucket_count_r) <= BUCKETS)
   else $error("cfl_gc_bank: more buckets than the head table holds");
 
   a_no_link_read_hazard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !((l1_valid_r && l1_linkable) && f1_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !((l1_valid_r && l1_linkable) && f1_valid_r))
   else $error("cfl_gc_bank: linker and traversal share the head table");
 
   a_chase_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) chase_pend_r |-> (int'(out_count) != OUT_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) chase_pend_r |-> (int'(out_count) != OUT_DEPTH))
   else $error("cfl_gc_bank: traversal output overflow");
 
   a_answer_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_answer |-> (pending_r != '0) ||
-    (out_pop && !o_entry_map))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_answer |-> (pending_r != '0) || (out_pop && !o_entry_map))
   else $error("cfl_gc_bank: answer with no check pending");
 
   a_live_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_live_valid |-> (state_r == B_TRAV) || (state_r == B_DRAIN))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_live_valid |-> (state_r == B_TRAV) || (state_r == B_DRAIN))
   else $error("cfl_gc_bank: live unit reported outside traversal");
 
   a_entry_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_entry_valid && !i_entry_ready |=> o_entry_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_entry_valid && !i_entry_ready |=> o_entry_valid && $stable(
       out_head
   ))
   else $error("cfl_gc_bank: entry changed before it was taken");
 
   a_page_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_page_valid && !i_page_ready |=> o_page_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_page_valid && !i_page_ready |=> o_page_valid && $stable(
       page_head
   ))
   else $error("cfl_gc_bank: page changed before it was taken");
 
   a_linked_entries_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    chase_pend_r |-> (chase_kind == OOB_DATA) || (chase_kind == OOB_MAP))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) chase_pend_r |-> (chase_kind == OOB_DATA) || (chase_kind == OOB_MAP))
   else $error("cfl_gc_bank: traversal reached entry %0d that was never linked", chase_k_r);
 `endif
 

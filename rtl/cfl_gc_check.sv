@@ -399,53 +399,63 @@ module cfl_gc_check
 
 `ifndef SYNTHESIS
   a_gchk_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gchk_valid && !i_gchk_ready |=> o_gchk_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_gchk_valid && !i_gchk_ready |=> o_gchk_valid && $stable(
       gchk_head
   ))
   else $error("cfl_gc_check: data check changed before it was taken");
 
   a_gmchk_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gmchk_valid && !i_gmchk_ready |=> o_gmchk_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_gmchk_valid && !i_gmchk_ready |=> o_gmchk_valid && $stable(
       gmchk_head
   ))
   else $error("cfl_gc_check: map check changed before it was taken");
 
   a_gforce_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gforce_valid && !i_gforce_ready |=> o_gforce_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_gforce_valid && !i_gforce_ready |=> o_gforce_valid && $stable(
       o_gforce_segment
   ))
   else $error("cfl_gc_check: forced writeback changed before it was taken");
 
   a_map_answer_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gmchk_rsp_valid |-> !record_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gmchk_rsp_valid |-> !record_empty)
   else $error("cfl_gc_check: map check answer with none outstanding");
 
   a_map_answer_after_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gmchk_rsp_valid |-> (int'(record_count) > int'(gmchk_count)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gmchk_rsp_valid |-> (int'(record_count) > int'(gmchk_count)))
   else $error("cfl_gc_check: map check answered before the map took it");
 
   a_force_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    force_push |-> (int'(pending_force_count) < MAP_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) force_push |-> (int'(pending_force_count) < MAP_DEPTH))
   else $error("cfl_gc_check: no room for a forced writeback");
 
   a_poll_entry_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gmchk_rsp_valid && record_head.poll |-> force_valid_r[record_head.entry])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gmchk_rsp_valid && record_head.poll |-> force_valid_r[record_head.entry])
   else $error("cfl_gc_check: poll answer for an idle force entry");
 
   a_one_poll_per_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_poll |-> !force_polling_r[due_entry] && force_valid_r[due_entry])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) take_poll |-> !force_polling_r[due_entry] && force_valid_r[due_entry])
   else $error("cfl_gc_check: second poll of force entry %0d", due_entry);
 
   a_entry_ppa_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_entry_data || take_entry_map) |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (take_entry_data || take_entry_map) |-> !$isunknown(
       {i_entry_value, i_entry_ppa}
   ))
   else $error("cfl_gc_check: unknown summary entry");

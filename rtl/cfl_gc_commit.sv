@@ -299,29 +299,34 @@ module cfl_gc_commit
   // A group takes units and order entries only between its start and its
   // commit, and its table is written by one side at a time
   a_group_unit_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_unit_valid |-> active_r[i_unit_bank] && !(commit_active_r &&
-      (commit_bank_r == i_unit_bank)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_unit_valid |-> active_r[i_unit_bank] && !(commit_active_r && (commit_bank_r == i_unit_bank)))
   else $error("cfl_gc_commit: unit of group bank %0d outside its collection", i_unit_bank);
 
   a_order_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_order_valid |-> active_r[i_order_bank] && !scanned_r[i_order_bank] &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_order_valid |-> active_r[i_order_bank] && !scanned_r[i_order_bank] &&
       (int'(order_count_r[i_order_bank]) < SUMMARY_WORDS))
   else $error("cfl_gc_commit: check order entry for bank %0d outside its traversal", i_order_bank);
 
   a_group_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_group_start & active_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (i_group_start & active_r) == '0)
   else $error("cfl_gc_commit: group started on a bank that still waits for its commit");
 
   a_finished_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (finished_r[0] <= expected_r[0]) && (finished_r[1] <= expected_r[1]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (finished_r[0] <= expected_r[0]) && (finished_r[1] <= expected_r[1]))
   else $error("cfl_gc_commit: more units finished than found live");
 
   a_victim_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_start |-> (active_r == '0) && !commit_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_victim_start |-> (active_r == '0) && !commit_active_r)
   else $error("cfl_gc_commit: victim started with a group still open");
 
 `endif

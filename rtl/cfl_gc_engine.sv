@@ -630,14 +630,16 @@ module cfl_gc_engine
   end
 
   a_victim_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_valid |-> (i_victim_kind <= KIND_RETIRE))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_victim_valid |-> (i_victim_kind <= KIND_RETIRE))
   else $error("cfl_gc_engine: victim kind %0d", i_victim_kind);
 
   a_retire_end_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_valid && (i_victim_kind == KIND_RETIRE) |->
-      (i_victim_end[UNIT_W-1:0] == '0) && (int'(i_victim_end) <= UNITS_PER_SB))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_victim_valid && (i_victim_kind == KIND_RETIRE) |-> (i_victim_end[UNIT_W-1:0] == '0) &&
+      (int'(i_victim_end) <= UNITS_PER_SB))
   else $error("cfl_gc_engine: retire walk end %0d", i_victim_end);
 
   // Find which listed die groups lie before a walk end
@@ -650,31 +652,33 @@ module cfl_gc_engine
 
   // A failed die group was issued, so it lies before the end of the walk
   a_retire_fail_before_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_valid && (i_victim_kind == KIND_RETIRE) |->
-      (i_retire_fail_valid & ~fails_before_end(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_victim_valid && (i_victim_kind == KIND_RETIRE) |-> (i_retire_fail_valid & ~fails_before_end(
       i_retire_fail_group, i_victim_end
   )) == '0)
   else $error("cfl_gc_engine: failed die group past the retire walk end %0d", i_victim_end);
 
   a_victim_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_victim_valid && !o_victim_ready |=> i_victim_valid &&
-      $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_victim_valid && !o_victim_ready |=> i_victim_valid && $stable(
       {i_victim_sb, i_victim_kind, i_victim_end, i_retire_fail_valid, i_retire_fail_group}
   ))
   else $error("cfl_gc_engine: victim changed before it was taken");
 
   a_srd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_srd_valid && !i_srd_ready |=> o_srd_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_srd_valid && !i_srd_ready |=> o_srd_valid && $stable(
       o_srd
   ))
   else $error("cfl_gc_engine: summary read changed before it was taken");
 
   a_summary_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gsum_valid && sweep_done |-> (bank_beat != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gsum_valid && sweep_done |-> (bank_beat != '0))
   else $error("cfl_gc_engine: summary beat for metadata slot %0d", i_gsum_mslot);
 
 `endif

@@ -67,19 +67,25 @@ module cfl_gc_freelist #(
   end
 
   a_alloc_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_any)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) i_alloc |-> o_any)
   else $error("cfl_gc_freelist: allocation from an empty list");
 
   a_no_double_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !free_set_r[i_free_id])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_free |-> !free_set_r[i_free_id])
   else $error("cfl_gc_freelist: ID %0d freed twice", i_free_id);
 
   a_alloc_is_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> free_set_r[o_id])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc |-> free_set_r[o_id])
   else $error("cfl_gc_freelist: ID %0d handed out while in use", o_id);
 
   a_all_means_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_all |-> (&free_set_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_all |-> (&free_set_r))
   else $error("cfl_gc_freelist: count says all free while an ID is in use");
 `endif
 

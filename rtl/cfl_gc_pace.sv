@@ -137,25 +137,35 @@ module cfl_gc_pace
 
 `ifndef SYNTHESIS
   a_credit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !victim_r |-> credit_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !victim_r |-> credit_r == '0)
   else $error("cfl_gc_pace: pacing credit moved with no victim in progress");
 
   a_retire_credit_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      victim_r && !greedy_r && !wear_r |-> credit_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) victim_r && !greedy_r && !wear_r |-> credit_r == '0)
   else $error("cfl_gc_pace: retirement victim moved the pacing credit");
 
   a_hold_needs_gc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> $past(i_gc_active))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hold |-> $past(
+      i_gc_active
+  ))
   else $error("cfl_gc_pace: host held while GC is stopped");
 
   a_pool_holds_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_gc_active && pool_low && !wear_r |=> o_hold)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gc_active && pool_low && !wear_r |=> o_hold)
   else $error("cfl_gc_pace: host not held with GC active and the pool at or below GC_LOW");
 
   a_wear_credit_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hold && $past(
       wear_r
   ) |-> $past(
       credit_positive
@@ -163,23 +173,29 @@ module cfl_gc_pace
   else $error("cfl_gc_pace: wear-leveling move held the host with no credit");
 
   a_wear_above_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wear_r && !pool_low |=> credit_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) wear_r && !pool_low |=> credit_r == '0)
   else $error("cfl_gc_pace: wear-leveling credit kept with the pool above GC_LOW");
 
   a_choose_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !$isunknown(
       {i_choose, i_done, i_gc_active}
   ))
   else $error("cfl_gc_pace: unknown choice, end or GC state");
 
   a_choose_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_choose |-> !(i_choose_greedy && i_choose_wear))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_choose |-> !(i_choose_greedy && i_choose_wear))
   else $error("cfl_gc_pace: victim both greedy and wear leveling");
 
   a_choice_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_choose && i_choose_greedy |-> i_choose_vcount <= DATA_UNITS_COUNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_choose && i_choose_greedy |-> i_choose_vcount <= DATA_UNITS_COUNT)
   else $error("cfl_gc_pace: greedy victim count %0d past the data units", i_choose_vcount);
 `endif
 

@@ -622,13 +622,15 @@ module cfl_gc_pend
   end
 
   a_reloc_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reloc_valid && i_reloc_ready |-> !in_alloc_r[o_reloc.tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_valid && i_reloc_ready |-> !in_alloc_r[o_reloc.tag])
   else $error("cfl_gc_pend: tag %0d relocated while still in the allocator", o_reloc.tag);
 
   a_event_known_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reloc_evt_valid |-> in_alloc_r[i_reloc_evt.tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_reloc_evt_valid |-> in_alloc_r[i_reloc_evt.tag])
   else
     $error(
         "cfl_gc_pend: relocation event for tag %0d, which the allocator does not hold",
@@ -636,65 +638,79 @@ module cfl_gc_pend
     );
 
   a_done_after_placed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    evt_done && !i_reloc_evt.fail |-> placed_r[i_reloc_evt.tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) evt_done && !i_reloc_evt.fail |-> placed_r[i_reloc_evt.tag])
   else $error("cfl_gc_pend: tag %0d programmed without a placement", i_reloc_evt.tag);
 
   a_taken_holds_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_taken |-> held_r[i_reloc_evt.tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) evt_taken |-> held_r[i_reloc_evt.tag])
   else $error("cfl_gc_pend: taken report for tag %0d, whose slot is already free", i_reloc_evt.tag);
 
   a_finish_after_program :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_finish |-> !in_alloc_r[rd_tag_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rd_finish |-> !in_alloc_r[rd_tag_r])
   else $error("cfl_gc_pend: tag %0d committed while still in the allocator", rd_tag_r);
 
   a_cas_answer_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gcas_rsp_valid |-> (cas_out_r != '0) || cas_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gcas_rsp_valid |-> (cas_out_r != '0) || cas_take)
   else $error("cfl_gc_pend: CAS answer with none outstanding");
 
   a_doneq_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(doneq_count) + int'(done_valid_r) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(doneq_count) + int'(done_valid_r) <= $countones(
       ~in_alloc_r
   ))
   else $error("cfl_gc_pend: more program results queued than tags");
 
   a_reloc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reloc_valid && !i_reloc_ready |=> o_reloc_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_valid && !i_reloc_ready |=> o_reloc_valid && $stable(
       o_reloc
   ))
   else $error("cfl_gc_pend: relocation changed before it was taken");
 
   a_gcas_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gcas_valid && !i_gcas_ready |=> o_gcas_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_gcas_valid && !i_gcas_ready |=> o_gcas_valid && $stable(
       o_gcas
   ))
   else $error("cfl_gc_pend: CAS changed before it was taken");
 
   a_out_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    select_valid |-> (select == SRC_RELQ) ? reloc_credit :
-                     ((select == SRC_LOST) ? cas_credit :
-                      (done_fail ? reread_credit : cas_credit)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) select_valid |-> (select == SRC_RELQ) ?
+      reloc_credit : ((select == SRC_LOST) ? cas_credit : (done_fail ? reread_credit : cas_credit)))
   else $error("cfl_gc_pend: table read with no room for its result");
 
   // The head register is filled before the queue behind it
   a_done_head_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done_valid_r |-> doneq_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !done_valid_r |-> doneq_empty)
   else $error("cfl_gc_pend: program results queued behind an empty head register");
 
   a_done_bypass_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_bypass |-> doneq_count == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) done_bypass |-> doneq_count == '0)
   else $error("cfl_gc_pend: program result passed the queue while it held others");
 
   // A tag is read from the tables only while it is allocated, so never in
   // the cycle its origin entry is written
   a_origin_read_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    select_valid && tag_alloc |-> select_tag != o_alloc_tag)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) select_valid && tag_alloc |-> select_tag != o_alloc_tag)
   else $error("cfl_gc_pend: origin of tag %0d read in the cycle it is written", select_tag);
 `endif
 

@@ -574,43 +574,56 @@ module cfl_gc_read
 `ifndef SYNTHESIS
   // Every slot is freed by exactly one of its owners
   a_slot_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((i_slot_free_valid && step_free && (i_slot_free == unit_slot)) ||
-     (i_slot_free_valid && i_wres_valid && !i_wres_live && (i_slot_free == i_wres_slot)) ||
-     (step_free && i_wres_valid && !i_wres_live && (unit_slot == i_wres_slot))) == 1'b0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) ((i_slot_free_valid && step_free && (i_slot_free == unit_slot)) ||
+      (i_slot_free_valid && i_wres_valid && !i_wres_live && (i_slot_free == i_wres_slot)) ||
+      (step_free && i_wres_valid && !i_wres_live && (unit_slot == i_wres_slot))) == 1'b0)
   else $error("cfl_gc_read: one slot freed twice in a cycle");
 
   a_slot_free_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (slot_free & ~slot_busy_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (slot_free & ~slot_busy_r) == '0)
   else $error("cfl_gc_read: free of an idle GC slot (%b)", slot_free & ~slot_busy_r);
 
   a_slot_alloc_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> ((slot_alloc & slot_busy_r) == '0) && ($countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) issue |-> ((slot_alloc & slot_busy_r) == '0) && ($countones(
       slot_alloc
   ) == int'(issue_need)))
   else $error("cfl_gc_read: GC slot handed out twice");
 
   a_rid_free_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rid_free & ~rid_busy_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (rid_free & ~rid_busy_r) == '0)
   else $error("cfl_gc_read: completion of read %0d, which is not in flight", done_rid);
 
   a_done_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grd_done_valid |-> (int'(i_grd_done.rid) < RIDS) && rid_busy_r[i_grd_done.rid[RID_IDX_W-1:0]])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_grd_done_valid |-> (int'(i_grd_done.rid) < RIDS) &&
+      rid_busy_r[i_grd_done.rid[RID_IDX_W-1:0]])
   else $error("cfl_gc_read: completion for read ID %0d not in flight", i_grd_done.rid);
 
   a_read_has_units :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (issue_mask != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) issue |-> (issue_mask != '0))
   else $error("cfl_gc_read: read without units");
 
   a_walk_live_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wres_valid |-> slot_busy_r[i_wres_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_wres_valid |-> slot_busy_r[i_wres_slot])
   else $error("cfl_gc_read: walk result for idle slot %0d", i_wres_slot);
 
   a_queues_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(live_count) <= $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (int'(live_count) <= $countones(
       slot_busy_r
   )) && (int'(done_count) <= $countones(
       rid_busy_r
@@ -618,14 +631,17 @@ module cfl_gc_read
   else $error("cfl_gc_read: queued units or completions exceed those in flight");
 
   a_grd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_grd_valid && !i_grd_ready |=> o_grd_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_grd_valid && !i_grd_ready |=> o_grd_valid && $stable(
       o_grd
   ))
   else $error("cfl_gc_read: GC read changed before it was taken");
 
   a_relq_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(live_pop && disp_relq))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !(live_pop && disp_relq))
   else $error("cfl_gc_read: two relocations queued in one cycle");
 `endif
 

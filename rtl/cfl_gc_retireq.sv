@@ -111,16 +111,21 @@ module cfl_gc_retireq
   // Each superblock is reported at most once before its release, so a queue
   // of one entry per superblock never overflows
   a_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push |-> 32'(stored_r) + 32'(head_valid_r) + 32'(fetch_r) < SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_push |-> 32'(stored_r) + 32'(head_valid_r) + 32'(fetch_r) < SUPERBLOCKS)
   else $error("cfl_gc_retireq: retire queue overflow");
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> head_valid_r && !fetch_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_pop |-> head_valid_r && !fetch_r)
   else $error("cfl_gc_retireq: pop of an empty queue");
 
   a_push_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_push |-> !$isunknown(
       {i_push_sb, i_push_end, i_push_fail_valid}
   ))
   else $error("cfl_gc_retireq: retire report with unknown fields");

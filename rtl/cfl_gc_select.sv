@@ -630,8 +630,9 @@ module cfl_gc_select
       !probe_valid_r && !lane_valid_r && (idle_cycles_r > SB_AW + 2);
 
   a_roots_are_minimum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      settled |-> (count_root_key == mirror_count_key) && (count_root_sb == mirror_count_sb) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) settled |-> (count_root_key == mirror_count_key) && (count_root_sb == mirror_count_sb) &&
       (wear_root_key == mirror_wear_key) && (wear_root_sb == mirror_wear_sb))
   else
     $error(
@@ -644,11 +645,11 @@ module cfl_gc_select
 
   // A walk reads the mirror as the reports up to its entry cycle left it
   a_walk_reads_mirror :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_valid_r |-> (own_count == mirror_count_r[walk_sb_r]) &&
-      (sibling_count == mirror_count_r[walk_sibling_sb]) &&
-      (own_ecount == mirror_ecount_r[walk_sb_r]) &&
-      (sibling_ecount == mirror_ecount_r[walk_sibling_sb]))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) walk_valid_r |-> (own_count == mirror_count_r[walk_sb_r]) && (
+      sibling_count == mirror_count_r[walk_sibling_sb]) && (own_ecount == mirror_ecount_r[walk_sb_r]
+      ) && (sibling_ecount == mirror_ecount_r[walk_sibling_sb]))
   else $error("cfl_gc_select: walk of superblock %0d read a stale mirror", walk_sb_r);
 
   // Geometry
@@ -662,75 +663,94 @@ module cfl_gc_select
 
   // Reports
   a_quiet_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_r |-> !(i_vcount_valid || i_sb_closed_valid || i_sb_retire_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) sweep_r |-> !(i_vcount_valid || i_sb_closed_valid || i_sb_retire_valid))
   else $error("cfl_gc_select: superblock report during the sweep");
 
   a_reports_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!i_vcount_valid || (32'(i_vcount_sb) < SUPERBLOCKS)) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (!i_vcount_valid || (32'(i_vcount_sb) < SUPERBLOCKS)) &&
       (!i_sb_closed_valid || (32'(i_sb_closed_sb) < SUPERBLOCKS)) &&
       (!i_sb_retire_valid || (32'(i_sb_retire_sb) < SUPERBLOCKS)))
   else $error("cfl_gc_select: report names a superblock past the pool");
 
   a_free_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_free_count) <= SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) 32'(i_free_count) <= SUPERBLOCKS)
   else $error("cfl_gc_select: free count %0d past the pool", i_free_count);
 
   a_vcount_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_vcount_valid |-> i_vcount <= DATA_UNITS_COUNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_vcount_valid |-> i_vcount <= DATA_UNITS_COUNT)
   else $error("cfl_gc_select: valid count %0d of superblock %0d too large", i_vcount, i_vcount_sb);
 
   a_closed_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_event |-> !closed_r[close_sb])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) close_event |-> !closed_r[close_sb])
   else $error("cfl_gc_select: superblock %0d reported closed twice", i_sb_closed_sb);
 
   a_retire_not_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire_event |-> !closed_r[retire_sb] && !(close_event && (close_sb == retire_sb)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) retire_event |-> !closed_r[retire_sb] && !(close_event && (close_sb == retire_sb)))
   else $error("cfl_gc_select: superblock %0d to retire is a GC candidate", i_sb_retire_sb);
 
   a_done_in_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_done |-> in_progress_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_victim_done |-> in_progress_r)
   else $error("cfl_gc_select: victim done with no victim in progress");
 
   a_busy_in_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_engine_busy |-> in_progress_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_engine_busy |-> in_progress_r)
   else $error("cfl_gc_select: victim engine busy with no victim in progress");
 
   // Releases
   a_release_in_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_taken |-> in_progress_r && !release_wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_taken |-> in_progress_r && !release_wait_r)
   else $error("cfl_gc_select: release taken with no victim in progress");
 
   a_counted_after_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_counted |-> release_wait_r || i_release_taken)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_counted |-> release_wait_r || i_release_taken)
   else $error("cfl_gc_select: release counted that was never taken");
 
   a_choice_after_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) probe_load |-> !release_wait_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) probe_load |-> !release_wait_r)
   else $error("cfl_gc_select: victim chosen before the last release was counted");
 
   // A queued walk waits at most for one probe
   a_walk_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_head_valid && !walk_pop && !sweep_r |=> walk_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) walk_head_valid && !walk_pop && !sweep_r |=> walk_pop)
   else $error("cfl_gc_select: queued walk of superblock %0d held back", walk_head_sb);
 
   a_pop_enters_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_pop |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) walk_pop |=> lane_valid_r && !lane_probe_r && (lane_sb_r == $past(
       walk_head_sb
   )))
   else $error("cfl_gc_select: queued walk dropped");
 
   // Victim offer
   a_victim_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_victim_valid && !i_victim_ready |=> o_victim_valid && $stable(
       {
         o_victim_sb,
         o_victim_kind,
@@ -743,38 +763,46 @@ module cfl_gc_select
   else $error("cfl_gc_select: victim offer changed before it was taken");
 
   a_no_offer_in_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_victim_valid |-> !in_progress_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_victim_valid |-> !in_progress_r)
   else $error("cfl_gc_select: victim offered while one is in progress");
 
   a_offer_needs_gc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> gc_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> gc_active_r)
   else $error("cfl_gc_select: GC victim offered while GC is stopped");
 
   a_take_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && (probe_kind_r != KIND_RETIRE) |-> own_closed)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) take && (probe_kind_r != KIND_RETIRE) |-> own_closed)
   else $error("cfl_gc_select: superblock %0d taken but not CLOSED", walk_sb_r);
 
   a_kind_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_valid |-> o_victim_kind inside {KIND_GREEDY, KIND_WEAR, KIND_RETIRE})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_victim_valid |-> o_victim_kind inside {KIND_GREEDY, KIND_WEAR, KIND_RETIRE})
   else $error("cfl_gc_select: victim of unknown kind");
 
   a_greedy_vcount :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> offer_vcount_r <= DATA_UNITS_COUNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> offer_vcount_r <= DATA_UNITS_COUNT)
   else $error("cfl_gc_select: victim count %0d past the data units", offer_vcount_r);
 
   a_fails_only_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_retire_fail_valid == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_victim_valid && (o_victim_kind != KIND_RETIRE) |-> o_retire_fail_valid == '0)
   else $error("cfl_gc_select: failed die groups on a victim that is not retired");
 
   // Wear leveling
   a_spread_sign :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !wear_root_key[WEAR_KEY_W-1] |-> max_ecount_r >= wear_root_key[ECOUNT_W-1:0])
   else $error("cfl_gc_select: erase-count root above the running maximum");
 
   logic pool_above_low_r;
@@ -784,9 +812,10 @@ module cfl_gc_select
   end
 
   a_wear_gated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      probe_load && (probe_kind == KIND_WEAR) |->
-      (greedy_count_r >= i_cfg.wl_interval) && pool_above_low_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) probe_load &&
+      (probe_kind == KIND_WEAR) |-> (greedy_count_r >= i_cfg.wl_interval) && pool_above_low_r)
   else $error("cfl_gc_select: wear-leveling victim chosen against its interval or pool level");
 `endif
 

@@ -164,9 +164,10 @@ module cfl_gc_tree #(
 
   // Once no walk is above the leaves, the root is the smallest mirrored key
   a_root_is_minimum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_sweep && (valid_r == '0) |-> (root_key_r == shadow_min_key) &&
-      (root_leaf_r == shadow_min_leaf))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !i_sweep &&
+      (valid_r == '0) |-> (root_key_r == shadow_min_key) && (root_leaf_r == shadow_min_leaf))
   else
     $error(
         "cfl_gc_tree: root %0d (key %0h) is not the minimum %0d (key %0h)",
@@ -177,13 +178,17 @@ module cfl_gc_tree #(
     );
 
   a_walk_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_walk_valid |-> !$isunknown(
       {i_walk_leaf, i_walk_key, i_walk_sibling_key}
   ))
   else $error("cfl_gc_tree: walk with unknown leaf or key");
 
   a_no_walk_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep |-> !i_walk_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_sweep |-> !i_walk_valid)
   else $error("cfl_gc_tree: walk during the sweep");
 `endif
 

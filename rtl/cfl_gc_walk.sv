@@ -155,7 +155,9 @@ module cfl_gc_walk
 
 `ifndef SYNTHESIS
   a_walk_skips_failed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_ready |-> !gen_skip)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_walk_ready |-> !gen_skip)
   else $error("cfl_gc_walk: walk read of failed die group at plane page %0d", gen_pp_r);
 `endif
 

@@ -218,38 +218,54 @@ module cfl_gc_walkq #(
   // A superblock is queued at most once, so the queue never holds more than
   // one entry per superblock
   a_queued_matches_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r == $countones(pending_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) queued_r == $countones(
+      pending_r
+  ))
   else $error("cfl_gc_walkq: %0d entries queued for %0d flags", queued_r, $countones(pending_r));
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(stored_r) + 32'(fetch_r) + 32'(buffer_valid_r[0]) + 32'(buffer_valid_r[1]) ==
-      queued_r && queued_r <= SUPERBLOCKS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) 32'(stored_r) + 32'(fetch_r) + 32'(buffer_valid_r[0]) + 32'(buffer_valid_r[1]) == queued_r &&
+      queued_r <= SUPERBLOCKS)
   else $error("cfl_gc_walkq: %0d entries stored past %0d superblocks", queued_r, SUPERBLOCKS);
 
   a_buffer_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_valid_r[1] |-> buffer_valid_r[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) buffer_valid_r[1] |-> buffer_valid_r[0])
   else $error("cfl_gc_walkq: second buffer entry without a first");
 
   a_buffer_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> !(buffer_valid_r[1] && !pop))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) fetch_r |-> !(buffer_valid_r[1] && !pop))
   else $error("cfl_gc_walkq: fetched entry with the buffer full");
 
   a_pushes_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &i_push_valid |-> i_push_sb[0] != i_push_sb[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) &i_push_valid |-> i_push_sb[0] != i_push_sb[1])
   else $error("cfl_gc_walkq: two requests for superblock %0d in one cycle", i_push_sb[0]);
 
   a_head_queued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid |-> pending_r[o_head_sb])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_head_valid |-> pending_r[o_head_sb])
   else $error("cfl_gc_walkq: head superblock %0d has no queued flag", o_head_sb);
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_pop |-> o_head_valid)
   else $error("cfl_gc_walkq: pop of an empty queue");
 
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !$isunknown(
       {i_push_valid, i_pop}
   ) && (!o_head_valid || !$isunknown(
       o_head_sb

@@ -353,36 +353,44 @@ module cfl_hmap
 
   // No verify, sign or command starts during a rotation
   a_rotation_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rotating |-> !mac_job_valid && !o_hvr_ready && !o_hmc_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rotating |-> !mac_job_valid && !o_hvr_ready && !o_hmc_ready)
   else $error("cfl_hmap: work started during a rotation");
 
   // The new key forms on idle pipes with every slot free
   a_rekey_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rekey_valid && rekey_ready |-> mac_idle && (slot_active == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rekey_valid && rekey_ready |-> mac_idle && (slot_active == '0))
   else $error("cfl_hmap: rekey with work in flight");
 
   // Slot operations never meet
   a_op_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(export_op_valid && (rotate_state_r == ROT_FREE)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !(export_op_valid && (rotate_state_r == ROT_FREE)))
   else $error("cfl_hmap: export and rotation slot operations at once");
 
   // Jobs go to a ready pipe only
   a_job_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mac_job_valid |-> mac_job_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) mac_job_valid |-> mac_job_ready)
   else $error("cfl_hmap: job offered to a busy MAC");
 
   // A join is followed by its passing answer
   a_join_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hjoin_valid |=> o_hvr_rsp_valid && o_hvr_rsp.pass)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hjoin_valid |=> o_hvr_rsp_valid && o_hvr_rsp.pass)
   else $error("cfl_hmap: epoch join without a passing answer");
 
   // The epoch moves only at the end of a rotation
   a_epoch_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) epoch_r != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) epoch_r != $past(
       epoch_r
   ) |-> $past(
       rotate_state_r == ROT_WAIT
@@ -391,8 +399,9 @@ module cfl_hmap
 
   // Rotation requests hold until taken
   a_rotate_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rotate_valid && !o_rotate_ready |=> i_rotate_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_rotate_valid && !o_rotate_ready |=> i_rotate_valid)
   else $error("cfl_hmap: rotate request dropped before it was taken");
 `endif
 

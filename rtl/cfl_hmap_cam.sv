@@ -36,7 +36,13 @@ module cfl_hmap_cam
 `ifndef SYNTHESIS
   // An active subregion holds one slot at most
   a_match_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_key) |-> $onehot0(match))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !$isunknown(
+      i_key
+  ) |-> $onehot0(
+      match
+  ))
   else $error("cfl_hmap_cam: subregion %0d held by more than one slot", i_key);
 `endif
 

@@ -362,57 +362,75 @@ module cfl_hmap_dirty
 
   // No subregion holds two slots
   a_subregion_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !shared_subregion(active_r, subregion_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !shared_subregion(
+      active_r, subregion_r
+  ))
   else $error("cfl_hmap_dirty: a subregion holds two slots");
 
   // The set acknowledge follows a held request
   a_dirty_ready_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dirty_ready |-> i_dirty_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_dirty_ready |-> i_dirty_valid)
   else $error("cfl_hmap_dirty: set acknowledged without a request");
 
   a_dirty_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dirty_valid && !o_dirty_ready |=> i_dirty_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_dirty_valid && !o_dirty_ready |=> i_dirty_valid && $stable(
       i_dirty_lba
   ))
   else $error("cfl_hmap_dirty: dirty-bit set changed before it was taken");
 
   // The check queue never overflows
   a_check_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_check_valid |-> !check_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_check_valid |-> !check_full)
   else $error("cfl_hmap_dirty: check queue overflow");
 
   // Operations never meet a set or a clear
   a_op_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    op_take |-> !write_valid_r && !read_valid_r && !clear_active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) op_take |-> !write_valid_r && !read_valid_r && !clear_active_r)
   else $error("cfl_hmap_dirty: slot operation during a set or clear");
 
   // A set writes a slot that still holds its subregion
   a_set_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid_r |-> active_r[write_slot_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) write_valid_r |-> active_r[write_slot_r])
   else $error("cfl_hmap_dirty: dirty bit set in a free slot");
 
   // The dirty count never passes the subregion size
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    set_counts |-> count_r[write_slot_r] < DIRTY_COUNT_W'(SUBREGION_LBAS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) set_counts |-> count_r[write_slot_r] < DIRTY_COUNT_W'(SUBREGION_LBAS))
   else $error("cfl_hmap_dirty: dirty count overflow");
 
   // Hints belong to active slots
   a_hint_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~active_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (pending_r & ~active_r) == '0)
   else $error("cfl_hmap_dirty: hint pending for a free slot");
 
   // Only checks that need their bit read it
   a_returned_undecided :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    returned_r |-> returned_check_r.reason == HFB_NONE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) returned_r |-> returned_check_r.reason == HFB_NONE)
   else $error("cfl_hmap_dirty: decided check read its dirty bit");
 
   // One answer per check
   a_answer_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(returned_r && decided_pop))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !(returned_r && decided_pop))
   else $error("cfl_hmap_dirty: two answers in one cycle");
 `endif
 

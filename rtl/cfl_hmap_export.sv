@@ -412,22 +412,25 @@ module cfl_hmap_export
 `ifndef SYNTHESIS
   // Outputs hold until taken
   a_hmr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hmr_valid && !i_hmr_ready |=> o_hmr_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hmr_valid && !i_hmr_ready |=> o_hmr_valid && $stable(
       o_hmr
   ))
   else $error("cfl_hmap_export: response changed before it was taken");
 
   a_xrd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_xrd_valid && !i_xrd_ready |=> o_xrd_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_xrd_valid && !i_xrd_ready |=> o_xrd_valid && $stable(
       o_xrd_lba
   ))
   else $error("cfl_hmap_export: export read changed before it was taken");
 
   a_beat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_exp_tvalid && !i_exp_tready |=> o_exp_tvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_exp_tvalid && !i_exp_tready |=> o_exp_tvalid && $stable(
       o_exp_tdata
   ) && $stable(
       o_exp_tlast
@@ -436,53 +439,68 @@ module cfl_hmap_export
 
   // Commands wait for the previous response
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hmc_ready |-> !o_hmr_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hmc_ready |-> !o_hmr_valid)
   else $error("cfl_hmap_export: command taken while a response waits");
 
   // No sign starts during a rotation or after a cut
   a_no_sign_when_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !i_job_taken)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) stop |-> !i_job_taken)
   else $error("cfl_hmap_export: sign started during a rotation");
 
   a_job_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_taken |-> o_job_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_job_taken |-> o_job_valid)
   else $error("cfl_hmap_export: sign taken without an offer");
 
   // A beat after the rotation start is an entry already signed
   a_beat_signed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_load |-> (send_ptr_r < sign_ptr_r) && signed_r[send_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) beat_load |-> (send_ptr_r < sign_ptr_r) && signed_r[send_slot])
   else $error("cfl_hmap_export: beat without a signed entry");
 
   // Every answer was asked for and lands in an empty entry
   a_answer_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xrd_rsp_valid |-> outstanding_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_xrd_rsp_valid |-> outstanding_r != '0)
   else $error("cfl_hmap_export: export read answer without a read");
 
   a_answer_subregion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_xrd_rsp_valid |-> i_xrd_rsp_lba[LBA_W-1-:SUBREGION_W] == cmd_r.subregion)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_xrd_rsp_valid |-> i_xrd_rsp_lba[LBA_W-1-:SUBREGION_W] == cmd_r.subregion)
   else $error("cfl_hmap_export: export read answer for another subregion");
 
   a_answer_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_xrd_rsp_valid |-> (EXPORT_COUNT_W'(i_xrd_rsp_lba[SUBREGION_OFS_W-1:0]) - send_ptr_r) < read_ahead)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_xrd_rsp_valid |-> (EXPORT_COUNT_W'(i_xrd_rsp_lba[SUBREGION_OFS_W-1:0]) - send_ptr_r) <
+      read_ahead)
   else $error("cfl_hmap_export: export read answer outside the read window");
 
   a_answer_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_xrd_rsp_valid |-> !rob_valid_r[answer_index])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_xrd_rsp_valid |-> !rob_valid_r[answer_index])
   else $error("cfl_hmap_export: export read answer overwrites an entry");
 
   // The last beat carries tlast, and none follows it
   a_tlast_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_exp_tvalid && o_exp_tlast && i_exp_tready |=> !o_exp_tvalid || (state_r != X_RUN))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_exp_tvalid && o_exp_tlast && i_exp_tready |=> !o_exp_tvalid || (state_r != X_RUN))
   else $error("cfl_hmap_export: beat after tlast");
 
   a_response_after_tlast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == X_RUN) && finished && (send_ptr_r != '0) |-> beat_last_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (state_r == X_RUN) && finished && (send_ptr_r != '0) |-> beat_last_r)
   else $error("cfl_hmap_export: export ended without tlast");
 
   // Record each answer by offset and count the beats taken since the run began
@@ -508,20 +526,24 @@ module cfl_hmap_export
 
   // Beats leave in LBA order, each entry once and with its own answer
   a_beat_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_sent |-> beats_sent_r < ENTRIES
-        && beat_r.l2p == answered_r[beats_sent_r[SUBREGION_OFS_W-1:0]])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) beat_sent |-> beats_sent_r < ENTRIES &&
+      beat_r.l2p == answered_r[beats_sent_r[SUBREGION_OFS_W-1:0]])
   else $error("cfl_hmap_export: beat %0d out of order", beats_sent_r);
 
   // An export that ends OK has sent every entry
   a_ok_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_hmr_valid && (cmd_r.op == HMC_EXPORT) && (o_hmr.status == ST_OK) |-> beats_sent_r == ENTRIES)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_hmr_valid && (cmd_r.op == HMC_EXPORT) && (o_hmr.status == ST_OK) |-> beats_sent_r == ENTRIES)
   else $error("cfl_hmap_export: export ended OK after %0d beats", beats_sent_r);
 
   // Sign results belong to signs in flight
   a_sign_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sign_result |-> !signed_r[result_sign])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) sign_result |-> !signed_r[result_sign])
   else $error("cfl_hmap_export: MAC result for a slot already signed");
 `endif
 

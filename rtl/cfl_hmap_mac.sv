@@ -328,26 +328,37 @@ module cfl_hmap_mac
   end
 
   a_job_to_one_pipe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> $onehot(take))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) job_fire |-> $onehot(
+      take
+  ))
   else $error("cfl_hmap_mac: job taken by %b", take);
 
   a_one_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(outer_end))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      outer_end
+  ))
   else $error("cfl_hmap_mac: pipes %b end together", outer_end);
 
   a_start_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (load_r != '0) |-> (load_r & (core_start & ~core_follow)) == load_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (load_r != '0) |-> (load_r & (core_start & ~core_follow)) == load_r)
   else $error("cfl_hmap_mac: job for pipes %b not started", load_r);
 
   a_rekey_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rekey_fire |-> all_idle && !job_fire && !o_mac_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rekey_fire |-> all_idle && !job_fire && !o_mac_valid)
   else $error("cfl_hmap_mac: rekey taken while busy");
 
   a_rekey_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rekey_fire |=> (!job_fire && !o_rekey_done) [* REKEY_LATENCY - 1] ##1 o_rekey_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rekey_fire |=> (!job_fire && !o_rekey_done) [* REKEY_LATENCY - 1] ##1 o_rekey_done)
   else
     $error("cfl_hmap_mac: job taken or rekey not done %0d cycles after the rekey", REKEY_LATENCY);
 
@@ -374,8 +385,9 @@ module cfl_hmap_mac
   end
 
   a_result_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mac_valid == job_history_r[MAC_LATENCY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mac_valid == job_history_r[MAC_LATENCY-1])
   else
     $error(
         "cfl_hmap_mac: result valid is %0b %0d cycles after the job valid was %0b",
@@ -385,13 +397,15 @@ module cfl_hmap_mac
     );
 
   a_result_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mac_valid |-> o_mac_id == id_history_r[MAC_LATENCY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mac_valid |-> o_mac_id == id_history_r[MAC_LATENCY-1])
   else $error("cfl_hmap_mac: result ID %0d, job ID %0d", o_mac_id, id_history_r[MAC_LATENCY-1]);
 
   a_rekey_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rekey_done == rekey_history_r[REKEY_LATENCY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_rekey_done == rekey_history_r[REKEY_LATENCY-1])
   else
     $error(
         "cfl_hmap_mac: rekey done is %0b %0d cycles after the rekey was %0b",

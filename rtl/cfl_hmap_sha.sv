@@ -297,39 +297,51 @@ module cfl_hmap_sha #(
 
 `ifndef SYNTHESIS
   a_start_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start |-> !busy_r)
   else $error("cfl_hmap_sha: block started during the rounds");
 
   a_follow_in_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_follow |-> i_start && final_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_follow |-> i_start && final_r)
   else $error("cfl_hmap_sha: follow-on block outside the feed-forward cycle");
 
   a_start_hkw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start && !i_follow |-> i_start_hkw == chain_word[H] + ROUND_K[0] + block_word[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start && !i_follow |-> i_start_hkw == chain_word[H] + ROUND_K[0] + block_word[0])
   else $error("cfl_hmap_sha: round 0 sum %h does not match the block", i_start_hkw);
 
   a_start_dhkw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start && !i_follow |-> i_start_dhkw == chain_word[D] + i_start_hkw)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start && !i_follow |-> i_start_dhkw == chain_word[D] + i_start_hkw)
   else $error("cfl_hmap_sha: round 0 sum %h with d does not match the block", i_start_dhkw);
 
   a_follow_dhk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start && i_follow |-> i_follow_dhk == chain_word[D] + i_follow_hk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start && i_follow |-> i_follow_dhk == chain_word[D] + i_follow_hk)
   else $error("cfl_hmap_sha: follow-on chain sum %h with d does not match the chain", i_follow_dhk);
 
   a_follow_hk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start && i_follow |-> i_follow_hk == chain_word[H] + ROUND_K[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start && i_follow |-> i_follow_hk == chain_word[H] + ROUND_K[0])
   else $error("cfl_hmap_sha: follow-on chain sum %h does not match the chain", i_follow_hk);
 
   a_fixed_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ##(ROUNDS+1) final_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start |-> ##(ROUNDS+1) final_r)
   else $error("cfl_hmap_sha: digest not ready %0d cycles after the start", ROUNDS + 1);
 
   a_final_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) final_r |-> !busy_r ##1 !final_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) final_r |-> !busy_r ##1 !final_r)
   else $error("cfl_hmap_sha: feed-forward cycle held");
 `endif
 

@@ -278,40 +278,51 @@ module cfl_hmap_verify
 
   // Every request gets exactly one answer
   a_request_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push |-> !waiting_r[i_hvr.uid] || (rsp_valid_r && (rsp_r.uid == i_hvr.uid)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) push |-> !waiting_r[i_hvr.uid] || (rsp_valid_r && (rsp_r.uid == i_hvr.uid)))
   else $error("cfl_hmap_verify: unit %0d asked twice", i_hvr.uid);
 
   a_answer_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> waiting_r[rsp_r.uid])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rsp_valid_r |-> waiting_r[rsp_r.uid])
   else $error("cfl_hmap_verify: unit %0d answered without a request", rsp_r.uid);
 
   // A passing answer carries no reason
   a_pass_reason :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rsp_valid_r |-> rsp_r.pass == (rsp_r.reason == HFB_NONE))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) rsp_valid_r |-> rsp_r.pass == (rsp_r.reason == HFB_NONE))
   else $error("cfl_hmap_verify: answer reason and pass disagree");
 
   // Requests hold until taken
   a_hvr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_hvr_valid && !o_hvr_ready |=> i_hvr_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_hvr_valid && !o_hvr_ready |=> i_hvr_valid && $stable(
       i_hvr
   ))
   else $error("cfl_hmap_verify: verify request changed before it was taken");
 
   // Jobs and results match busy contexts
   a_job_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_taken |-> o_job_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_job_taken |-> o_job_valid)
   else $error("cfl_hmap_verify: job taken without an offer");
 
   a_result_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result |-> busy_r[result_context])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) result |-> busy_r[result_context])
   else $error("cfl_hmap_verify: MAC result for an idle context");
 
   // No answer and no job while disabled
   a_enable_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !early_pop && !o_job_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !i_enable |-> !early_pop && !o_job_valid)
   else $error("cfl_hmap_verify: verify started while disabled");
 `endif
 

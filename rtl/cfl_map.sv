@@ -642,7 +642,9 @@ module cfl_map
   end
 
   a_segment_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> b_seq > last_seq[b_seg])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) b_load |-> b_seq > last_seq[b_seg])
   else
     $error(
         "cfl_map: request %0d on segment %0d overtook request %0d", b_seq, b_seg, last_seq[b_seg]
@@ -650,20 +652,24 @@ module cfl_map
 
   // Forced segments exist and hold until taken
   a_gforce_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gforce_valid |-> int'(i_gforce_segment) < SEGMENTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gforce_valid |-> int'(i_gforce_segment) < SEGMENTS)
   else $error("cfl_map: forced writeback of segment %0d past the directory", i_gforce_segment);
 
   a_gforce_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_gforce_valid && !o_gforce_ready |=> i_gforce_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_gforce_valid && !o_gforce_ready |=> i_gforce_valid && $stable(
       i_gforce_segment
   ))
   else $error("cfl_map: forced writeback withdrawn before it was taken");
 
   // Requests stay inside the map
   a_lba_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid |-> int'(a_req.lba) < USER_LBAS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) a_valid |-> int'(a_req.lba) < USER_LBAS)
   else $error("cfl_map: LBA %0d past the user space", a_req.lba);
 
   // A segment is never both resident and held by an MSHR
@@ -681,20 +687,22 @@ module cfl_map
   end
 
   a_resident_or_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !resident_and_held)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) !resident_and_held)
   else $error("cfl_map: a segment is resident and held by an MSHR");
 
   // Every ready stays low until the sweep has ended
   a_ready_after_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !sweep_done |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready ||
-      o_gmchk_ready || o_xrd_ready || o_eflip_ready || o_min_tready || o_gforce_ready))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !sweep_done |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_gmchk_ready
+                       || o_xrd_ready || o_eflip_ready || o_min_tready || o_gforce_ready))
   else $error("cfl_map: ready raised during the sweep");
 
   // A victim never has a request in stages B to D
   a_victim_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    claim_valid |-> !(u_store.u_pipe.b_valid_r && u_store.u_pipe.b_slot_r == claim_slot) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) claim_valid |-> !(u_store.u_pipe.b_valid_r && u_store.u_pipe.b_slot_r == claim_slot) &&
       !(u_store.u_pipe.c_valid_r && u_store.u_pipe.c_slot_r == claim_slot) &&
       !(u_store.u_pipe.d_valid_r && u_store.u_pipe.d_slot_r == claim_slot))
   else $error("cfl_map: slot %0d chosen as victim with requests in flight", claim_slot);

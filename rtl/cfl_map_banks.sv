@@ -135,16 +135,19 @@ module cfl_map_banks
   end
 
   a_engine_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_multi == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) engine_multi == '0)
   else $error("cfl_map_banks: several fill engine accesses to one bank");
 
   a_bank_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (engine_use & pipe_use) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (engine_use & pipe_use) == '0)
   else $error("cfl_map_banks: pipeline and fill engine share a bank");
 
   a_b_read_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_b_read && i_d_write |-> i_b_slot != i_d_slot)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_b_read && i_d_write |-> i_b_slot != i_d_slot)
   else $error("cfl_map_banks: stage B read during stage D write of slot %0d", i_b_slot);
 `endif
 

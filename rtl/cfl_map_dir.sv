@@ -229,30 +229,36 @@ module cfl_map_dir
 `ifndef SYNTHESIS
   // Segments stay inside the directory
   a_mreq_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mreq_grant |-> int'(i_mreq_seg) < SEGMENTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mreq_grant |-> int'(i_mreq_seg) < SEGMENTS)
   else $error("cfl_map_dir: segment %0d past the directory", i_mreq_seg);
 
   a_gmchk_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gmchk_ready |-> int'(i_gmchk_segment) < SEGMENTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_gmchk_ready |-> int'(i_gmchk_segment) < SEGMENTS)
   else $error("cfl_map_dir: GC check of segment %0d past the directory", i_gmchk_segment);
 
   // The updated entry stays completed until it is released
   a_update_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update_state_r != UPDATE_IDLE |-> i_done_pending[update_entry_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) update_state_r != UPDATE_IDLE |-> i_done_pending[update_entry_r])
   else $error("cfl_map_dir: update of entry %0d that is not complete", update_entry_r);
 
   // Nothing is granted during the sweep
   a_sweep_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !sweep_done_r |-> read_grant == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !sweep_done_r |-> read_grant == '0)
   else $error("cfl_map_dir: read granted during the sweep");
 
   // The valid-count change holds until taken
   a_dv_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dv_valid && !i_dv_accept |=> o_dv_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_dv_valid && !i_dv_accept |=> o_dv_valid && $stable(
       o_dv
   ))
   else $error("cfl_map_dir: valid-count change dropped");

@@ -61,14 +61,16 @@ module cfl_map_epoch
 `ifndef SYNTHESIS
   // Counters never wrap
   a_leave_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_eleave_valid |-> (count_r[i_eleave_epoch] != '0) ||
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_eleave_valid |-> (count_r[i_eleave_epoch] != '0) ||
       ((i_eleave_epoch == current_r) && (i_join || i_hjoin_valid)))
   else $error("cfl_map_epoch: leave of epoch %0d with no reader", i_eleave_epoch);
 
   a_join_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_join || i_hjoin_valid) |-> int'(count_r[current_r]) < (2 ** COUNT_W) - 2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (i_join || i_hjoin_valid) |-> int'(count_r[current_r]) < (2 ** COUNT_W) - 2)
   else $error("cfl_map_epoch: epoch %0d counter full", current_r);
 `endif
 

@@ -257,34 +257,39 @@ module cfl_map_fill
 `ifndef SYNTHESIS
   // Summary beats hold until the collector takes them
   a_gsum_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gsum_valid && !i_gsum_ready |=> o_gsum_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_gsum_valid && !i_gsum_ready |=> o_gsum_valid && $stable(
       {o_gsum_data, o_gsum_last, o_gsum_mslot}
   ))
   else $error("cfl_map_fill: summary beat changed before it was taken");
 
   // A full page ends with tlast. A page short of beats is legal and fails its fill.
   a_tlast_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_take && (beat_count == COUNT_W'(BEATS - 1)) |-> i_min_tlast)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) beat_take && (beat_count == COUNT_W'(BEATS - 1)) |-> i_min_tlast)
   else
     $error("cfl_map_fill: tlast %0d on beat %0d of MSHR %0d", i_min_tlast, beat_count, beat_mshr);
 
   // Starts only reach an idle MSHR
   a_arm_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arm_valid |-> mode_r[i_arm_mshr] == MODE_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_arm_valid |-> mode_r[i_arm_mshr] == MODE_IDLE)
   else $error("cfl_map_fill: map read armed for busy MSHR %0d", i_arm_mshr);
 
   a_clear_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear_valid |-> mode_r[i_clear_mshr] == MODE_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_clear_valid |-> mode_r[i_clear_mshr] == MODE_IDLE)
   else $error("cfl_map_fill: clear started for busy MSHR %0d", i_clear_mshr);
 
   // Completions name a fill in progress
   a_done_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_valid_r |-> mode_r[done_mshr_r] == MODE_FILL)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) done_valid_r |-> mode_r[done_mshr_r] == MODE_FILL)
   else $error("cfl_map_fill: map read completion for MSHR %0d with no fill", done_mshr_r);
 
 `endif

@@ -175,30 +175,36 @@ module cfl_map_intake
 `ifndef SYNTHESIS
   // Take only what is held
   a_take_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_a_take |-> a_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_a_take |-> a_valid_r)
   else $error("cfl_map_intake: stage A taken while empty");
 
   // Unit requests use the three defined operations
   a_ureq_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ureq_valid |-> i_ureq.op inside {MREQ_LOOKUP, MREQ_WRITE, MREQ_UNMAP})
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_ureq_valid |-> i_ureq.op inside {MREQ_LOOKUP, MREQ_WRITE, MREQ_UNMAP})
   else $error("cfl_map_intake: unit request with opcode %0d", i_ureq.op);
 
   // One grant at most
   a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) $onehot0(grant))
   else $error("cfl_map_intake: several grants");
 
   // Nothing accepted before the sweep ends
   a_ready_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_enable |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
-      o_gforce_ready))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !i_enable |-> !(o_ureq_ready || o_acas_ready || o_gcas_ready || o_gchk_ready || o_xrd_ready ||
+                     o_gforce_ready))
   else $error("cfl_map_intake: ready during the sweep");
 
   // A forced writeback is settled once, after it was taken
   a_force_done_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force_done |-> force_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_force_done |-> force_count_r != '0)
   else $error("cfl_map_intake: forced writeback settled with none taken");
 `endif
 

@@ -402,18 +402,20 @@ module cfl_map_mshr
   for (genvar first = 0; first < MSHRS; first++) begin : g_unique_first
     for (genvar second = first + 1; second < MSHRS; second++) begin : g_unique_second
       a_segment_unique :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r[first] != MSHR_IDLE && state_r[second] != MSHR_IDLE
-          |-> seg_r[first] != seg_r[second])
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+          !i_rst_n
+      )) state_r[first] != MSHR_IDLE &&
+          state_r[second] != MSHR_IDLE |-> seg_r[first] != seg_r[second])
       else
         $error(
             "cfl_map_mshr: MSHRs %0d and %0d both hold segment %0d", first, second, seg_r[first]
         );
 
       a_slot_unique :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r[first] != MSHR_IDLE && state_r[second] != MSHR_IDLE
-          |-> slot_r[first] != slot_r[second])
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+          !i_rst_n
+      )) state_r[first] != MSHR_IDLE &&
+          state_r[second] != MSHR_IDLE |-> slot_r[first] != slot_r[second])
       else
         $error("cfl_map_mshr: MSHRs %0d and %0d both own slot %0d", first, second, slot_r[first]);
     end
@@ -421,18 +423,23 @@ module cfl_map_mshr
 
   // A segment is never both resident and in an MSHR
   a_resident_or_mshr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_a_valid && merge && i_hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !(i_a_valid && merge && i_hit))
   else $error("cfl_map_mshr: segment %0d resident with an MSHR open", o_a_seg);
 
   // A forced copy never meets a miss allocation in the same cycle
   a_copy_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clean_valid |-> !allocate)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_clean_valid |-> !allocate)
   else $error("cfl_map_mshr: forced copy and miss allocation together");
 
   // A replayed waiter belongs to the MSHR being replayed
   a_replay_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    replay_go |-> state_r[i_replay_mshr] == MSHR_REPLAY)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) replay_go |-> state_r[i_replay_mshr] == MSHR_REPLAY)
   else
     $error(
         "cfl_map_mshr: replay from MSHR %0d in state %0d", i_replay_mshr, state_r[i_replay_mshr]
@@ -440,8 +447,9 @@ module cfl_map_mshr
 
   // Directory answers only reach the MSHR that asked
   a_dir_rsp_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dir_rsp_valid |-> state_r[i_dir_rsp_mshr] == MSHR_DIR_READ)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_dir_rsp_valid |-> state_r[i_dir_rsp_mshr] == MSHR_DIR_READ)
   else
     $error(
         "cfl_map_mshr: directory answer for MSHR %0d in state %0d",
@@ -458,40 +466,48 @@ module cfl_map_mshr
   end
 
   a_complete_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_complete & ~in_fill) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (i_complete & ~in_fill) == '0)
   else $error("cfl_map_mshr: fill completion without a fill");
 
   // Writebacks only end for MSHRs that wait on them
   a_evict_done_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_evict_done_valid |-> evict_r[i_evict_done_mshr])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_evict_done_valid |-> evict_r[i_evict_done_mshr])
   else $error("cfl_map_mshr: writeback end for MSHR %0d that has none", i_evict_done_mshr);
 
   // A slot read names a live writeback of its own segment, and a flash read
   // never reads a segment whose writeback is in flight
   for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_sread
     a_sread_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sread_r[mshr] |-> state_r[mshr] inside {MSHR_WAIT, MSHR_MRD, MSHR_MRD_SENT, MSHR_FILL})
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) sread_r[mshr] |-> state_r[mshr] inside {MSHR_WAIT, MSHR_MRD, MSHR_MRD_SENT, MSHR_FILL})
     else $error("cfl_map_mshr: slot read of MSHR %0d in state %0d", mshr, state_r[mshr]);
   end
 
   a_sread_placed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mrd_load && sread_r[mrd_pick] |-> i_wbt_placed[wbt_index_r[mrd_pick]])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) mrd_load && sread_r[mrd_pick] |-> i_wbt_placed[wbt_index_r[mrd_pick]])
   else $error("cfl_map_mshr: slot read of a writeback not yet placed");
 
   // Handshake outputs hold until taken
   a_mrd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mrd_valid && !i_mrd_ready |=> o_mrd_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mrd_valid && !i_mrd_ready |=> o_mrd_valid && $stable(
       o_mrd
   ))
   else $error("cfl_map_mshr: map read changed before it was taken");
 
   // No map read before the flash side is live
   a_mrd_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrd_valid |-> i_flash_live)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_mrd_valid |-> i_flash_live)
   else $error("cfl_map_mshr: map read before flash live");
 `endif
 

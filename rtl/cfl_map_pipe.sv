@@ -381,32 +381,37 @@ module cfl_map_pipe
 `ifndef SYNTHESIS
   // Stage B is loaded only when it can take the request
   a_b_load_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_load |-> o_b_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_b_load |-> o_b_ready)
   else $error("cfl_map_pipe: stage B overrun");
 
   // A held stage C keeps its valid-count change stable
   a_vdelta_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vdelta_valid && !i_vdelta_ready |=> o_vdelta_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_vdelta_valid && !i_vdelta_ready |=> o_vdelta_valid && $stable(
       o_vdelta
   ))
   else $error("cfl_map_pipe: valid-count change dropped before it was taken");
 
   // The pipeline's change is taken exactly when stage C completes
   a_vdelta_with_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vdelta_valid && i_vdelta_ready && present_pipe |-> c_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_vdelta_valid && i_vdelta_ready && present_pipe |-> c_done)
   else $error("cfl_map_pipe: valid-count change taken without stage C");
 
   // Stage B only moves into a stage C that empties
   a_leave_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_leave |-> c_done)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) c_leave |-> c_done)
   else $error("cfl_map_pipe: stage B moved into a held stage C");
 
   // Stage C never completes a change the port did not take
   a_done_with_vdelta :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    c_done && c_need_vd |-> o_vdelta_valid && i_vdelta_ready && present_pipe)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) c_done && c_need_vd |-> o_vdelta_valid && i_vdelta_ready && present_pipe)
   else $error("cfl_map_pipe: stage C completed without its valid-count change");
 `endif
 

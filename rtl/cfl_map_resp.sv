@@ -120,25 +120,28 @@ module cfl_map_resp
 `ifndef SYNTHESIS
   // The queue never overflows
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_room)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(!i_rst_n)) i_push |-> o_room)
   else $error("cfl_map_resp: response queue overflow");
 
   // Pointers keep their order
   a_pointer_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (write_r - dirty_r) <= POINTER_W'(DEPTH) && (dirty_r - read_r) <= (write_r - read_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (write_r - dirty_r) <= POINTER_W'(DEPTH) && (dirty_r - read_r) <= (write_r - read_r))
   else $error("cfl_map_resp: response queue pointers out of order");
 
   // A queued unit response never meets a lookup response
   a_ursp_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_lookup_valid && pop && !entry_r[read_index].gc))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !(i_lookup_valid && pop && !entry_r[read_index].gc))
   else $error("cfl_map_resp: two unit responses in one cycle");
 
   // The dirty-bit set holds until taken
   a_dirty_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dirty_valid && !i_dirty_ready |=> o_dirty_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_dirty_valid && !i_dirty_ready |=> o_dirty_valid && $stable(
       o_dirty_lba
   ))
   else $error("cfl_map_resp: dirty-bit set changed before it was taken");

@@ -41,18 +41,23 @@ module cfl_map_skid
 
 `ifndef SYNTHESIS
   a_held_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r && !i_ready |=> held_r && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) held_r && !i_ready |=> held_r && $stable(
       held_req_r
   ))
   else $error("cfl_map_skid: held request lost before the intake took it");
 
   a_held_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> i_enable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) held_r |-> i_enable)
   else $error("cfl_map_skid: request held while the map is disabled");
 
   a_upstream_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_valid && !o_ready |=> i_valid && $stable(
       i_req
   ))
   else $error("cfl_map_skid: unit request withdrawn before it was taken");

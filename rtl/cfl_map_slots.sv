@@ -196,28 +196,40 @@ module cfl_map_slots
 `ifndef SYNTHESIS
   // A segment is resident in one slot at most
   a_hit_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vector))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      hit_vector
+  ))
   else $error("cfl_map_slots: segment %0d resident twice", i_seg);
 
   // Claims take an unowned slot, releases give back an owned one
   a_claim_unowned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_claim_valid |-> !owned_r[i_claim_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_claim_valid |-> !owned_r[i_claim_slot])
   else $error("cfl_map_slots: slot %0d claimed twice", i_claim_slot);
 
   a_release_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> owned_r[i_release_slot] && !valid_r[i_release_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_valid |-> owned_r[i_release_slot] && !valid_r[i_release_slot])
   else $error("cfl_map_slots: release of slot %0d that is not owned", i_release_slot);
 
   // A claimed slot gets no write in the same cycle
   a_claim_no_dirty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_claim_valid && i_dirty_valid |-> i_claim_slot != i_dirty_slot)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_claim_valid && i_dirty_valid |-> i_claim_slot != i_dirty_slot)
   else $error("cfl_map_slots: write to slot %0d while it is claimed", i_claim_slot);
 
   // The victim is unique
   a_victim_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(victim_vector))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      victim_vector
+  ))
   else $error("cfl_map_slots: several LRU victims");
 
   // Every writeback entry pins or holds one slot at most, so a free MSHR
@@ -227,32 +239,40 @@ module cfl_map_slots
   end
 
   a_victim_exists :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $countones(
       owned_r
   ) < MSHRS && i_busy == '0 |-> o_victim_valid)
   else $error("cfl_map_slots: no victim with %0d slots owned", $countones(owned_r));
 
   a_pin_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $countones(
       i_pin | (held & ~owned_r)
   ) <= WBT_ENTRIES)
   else $error("cfl_map_slots: %0d slots pinned or held", $countones(i_pin | held));
 
   // Pinned slots hold a segment, and a copy never meets a claim of its slot
   a_pin_resident :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pin & ~(valid_r | owned_r)) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (i_pin & ~(valid_r | owned_r)) == '0)
   else $error("cfl_map_slots: empty slot pinned");
 
   a_clean_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clean_valid |-> (valid_r[i_clean_slot] || owned_r[i_clean_slot]) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_clean_valid |-> (valid_r[i_clean_slot] || owned_r[i_clean_slot]) &&
       !(i_claim_valid && i_claim_slot == i_clean_slot))
   else $error("cfl_map_slots: copy of empty or claimed slot %0d", i_clean_slot);
 
   // Only resident slots are touched
   a_touch_resident :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_touch_valid |-> valid_r[i_touch_slot] || owned_r[i_touch_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_touch_valid |-> valid_r[i_touch_slot] || owned_r[i_touch_slot])
   else $error("cfl_map_slots: touch of empty slot %0d", i_touch_slot);
 `endif
 

@@ -205,7 +205,9 @@ module cfl_map_waiters
 `ifndef SYNTHESIS
   // The store never overflows
   a_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> free_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_push_valid |-> free_count_r != '0)
   else $error("cfl_map_waiters: push with the waiter store full");
 
   // Free entries and listed waiters add up to the store size
@@ -218,32 +220,41 @@ module cfl_map_waiters
   end
 
   a_store_conserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !start_r |-> listed == (WAITER_COUNT_W + 4)'(WAITERS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) !start_r |-> listed == (WAITER_COUNT_W + 4)'(WAITERS))
   else $error("cfl_map_waiters: %0d entries accounted for", listed);
 
   // Replays start only when idle, and the FIFO never overflows or underflows
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> !o_busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_start_valid |-> !o_busy)
   else $error("cfl_map_waiters: replay started while busy");
 
   a_start_nonempty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> count_r[start_mshr_r] != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) start_r |-> count_r[start_mshr_r] != '0)
   else $error("cfl_map_waiters: replay of an empty list");
 
   a_fifo_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_r |-> fifo_count_r < FIFO_COUNT_W'(FIFO_DEPTH) || i_replay_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) read_r |-> fifo_count_r < FIFO_COUNT_W'(FIFO_DEPTH) || i_replay_pop)
   else $error("cfl_map_waiters: replay FIFO overflow");
 
   a_fifo_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_pop |-> o_replay_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_replay_pop |-> o_replay_valid)
   else $error("cfl_map_waiters: replay FIFO underflow");
 
   // No list grows while it is replayed
   a_no_push_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push_valid |-> !(start_r || active_r || read_r || fifo_count_r != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_push_valid |-> !(start_r || active_r || read_r || fifo_count_r != '0))
   else $error("cfl_map_waiters: waiter pushed during a replay");
 `endif
 

@@ -376,7 +376,9 @@ module cfl_map_wbt
 `ifndef SYNTHESIS
   // Allocation needs a free entry, and one segment has one writeback at most
   a_alloc_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> o_free_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc_valid |-> o_free_valid)
   else $error("cfl_map_wbt: allocation with the table full");
 
   logic [ENTRIES-1:0] alloc_match;
@@ -387,24 +389,34 @@ module cfl_map_wbt
   end
 
   a_alloc_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> alloc_match == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc_valid |-> alloc_match == '0)
   else $error("cfl_map_wbt: second writeback of segment %0d", i_alloc_seg);
 
   a_hit_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vector))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) $onehot0(
+      hit_vector
+  ))
   else $error("cfl_map_wbt: segment %0d in two entries", i_seg);
 
   // Placements name a live entry and may repeat. Completions follow the
   // stream and the latest placement, and never report a failure, because a
   // failed page is placed again by the allocator.
   a_place_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbk_place_valid |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_wbk_place_valid |-> $onehot(
       place_vector
   ) && state_r[place_index] != WBT_DONE)
   else $error("cfl_map_wbt: placement of segment %0d without one writeback", i_wbk_place.segment);
 
   a_done_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbk_done_valid |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_wbk_done_valid |-> $onehot(
       done_vector
   ) && state_r[done_index] == WBT_OUT && placed_r[done_index])
   else
@@ -413,9 +425,10 @@ module cfl_map_wbt
     );
 
   a_done_latest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wbk_done_valid && !(place_valid && place_index == done_index)
-      |-> i_wbk_done.ppa == ppa_r[done_index])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_wbk_done_valid &&
+      !(place_valid && place_index == done_index) |-> i_wbk_done.ppa == ppa_r[done_index])
   else
     $error(
         "cfl_map_wbt: completion of segment %0d at %0h, placed last at %0h",
@@ -425,55 +438,67 @@ module cfl_map_wbt
     );
 
   a_done_no_fail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wbk_done_valid |-> !i_wbk_done.fail)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_wbk_done_valid |-> !i_wbk_done.fail)
   else $error("cfl_map_wbt: failed writeback of segment %0d", i_wbk_done.segment);
 
   // Forced copies stay within their limit
   a_copy_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    copy_count <= (WBT_W + 1)'(FORCED_COPIES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) copy_count <= (WBT_W + 1)'(FORCED_COPIES))
   else $error("cfl_map_wbt: %0d forced copies in flight", copy_count);
 
   // A slot read holds a live entry until it completes
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hold
     a_hold_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read_hold[entry] |-> state_r[entry] != WBT_FREE)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+        !i_rst_n
+    )) i_read_hold[entry] |-> state_r[entry] != WBT_FREE)
     else $error("cfl_map_wbt: slot read of free entry %0d", entry);
   end
 
   // A dropped force names the entry of its own segment
   a_force_drop_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force_drop |-> o_hit)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_force_drop |-> o_hit)
   else $error("cfl_map_wbt: force dropped without a writeback of its segment");
 
   a_release_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release_valid |-> state_r[i_release_index] == WBT_DONE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_valid |-> state_r[i_release_index] == WBT_DONE)
   else $error("cfl_map_wbt: release of entry %0d before its completion", i_release_index);
 
   // Queue and buffer bounds
   a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> queue_count_r < QUEUE_W'(ENTRIES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_alloc_valid |-> queue_count_r < QUEUE_W'(ENTRIES))
   else $error("cfl_map_wbt: stream queue overflow");
 
   a_buffer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(buffer_count_r) <= BUFFER_WORDS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) int'(buffer_count_r) <= BUFFER_WORDS)
   else $error("cfl_map_wbt: stream buffer overflow");
 
   // Pad requests hold until taken
   a_padp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_padp_valid && !i_padp_ready |=> o_padp_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_padp_valid && !i_padp_ready |=> o_padp_valid && $stable(
       o_padp
   ))
   else $error("cfl_map_wbt: pad request changed before it was taken");
 
   // Beats hold until taken
   a_wbk_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wbk_valid && !i_wbk_ready |=> o_wbk_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_wbk_valid && !i_wbk_ready |=> o_wbk_valid && $stable(
       o_wbk
   ))
   else $error("cfl_map_wbt: writeback beat changed before it was taken");

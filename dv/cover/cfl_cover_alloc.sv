@@ -15,7 +15,9 @@ module cfl_cover_alloc
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  ));
 
   // Program failure in each kind of die group. Without the cold stream,
   // cold relocations share the GC stream and its cover point.

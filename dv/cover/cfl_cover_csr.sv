@@ -17,7 +17,9 @@ module cfl_cover_csr (
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  ));
 
   // Fallback reasons of a host-mapped read
   cp_fallback_tag :

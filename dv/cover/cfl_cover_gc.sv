@@ -7,7 +7,9 @@ module cfl_cover_gc (
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n); cp_wear_move :
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )); cp_wear_move :
   cover property (i_wear_victim);
 
 endmodule

@@ -43,7 +43,9 @@ module cfl_cover_hmap (
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n); cp_rotate_export_in_flight :
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )); cp_rotate_export_in_flight :
   cover property (rotate_take && exporting_r);
   cp_rotate_verify_in_flight :
   cover property (rotate_take && (verifies_r != '0));

@@ -37,7 +37,9 @@ module cfl_cover_host
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n); cp_tags_all_busy :
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )); cp_tags_all_busy :
   cover property (&busy_r);
 
 endmodule

@@ -7,7 +7,9 @@ module cfl_cover_map (
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n); cp_wbt_full :
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )); cp_wbt_full :
   cover property (i_free_valid ##1 !i_free_valid);
 
 endmodule

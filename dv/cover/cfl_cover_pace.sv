@@ -9,7 +9,9 @@ module cfl_cover_pace (
 
   default clocking @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  ));
 
   // The hold registers the pool level of the cycle before, so a hold after
   // a cycle with the pool above GC_LOW comes from the credit alone
