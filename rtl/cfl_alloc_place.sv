@@ -521,8 +521,13 @@ module cfl_alloc_place
   int units_placed_r;
 
   always_ff @(posedge i_clk) begin
-    forced_placed_r <= $countones(placed_forced);
-    units_placed_r  <= $countones(placed);
+    if (!i_rst_n) begin
+      forced_placed_r <= 0;
+      units_placed_r  <= 0;
+    end else begin
+      forced_placed_r <= $countones(placed_forced);
+      units_placed_r  <= $countones(placed);
+    end
   end
 
   a_credit_every_unit :

@@ -582,12 +582,16 @@ module cfl_csr
   )) o_block_ready |=> o_block_ready)
   else $error("cfl_csr: block ready fell");
 
-  // Counters never move backwards
+  // Counters never move backwards. Skip the comparison when the edge before was
+  // in reset, because after a one-cycle pulse the previous sample still holds
+  // the count from before the clear.
   for (genvar n = 0; n < COUNTERS; n++) begin : g_counter_checks
     a_counter_monotonic :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
         !i_rst_n
-    )) count_r[n] >= $past(
+    )) $past(
+        i_rst_n
+    ) |-> count_r[n] >= $past(
         count_r[n]
     ))
     else $error("cfl_csr: counter %0d wrapped", n);

@@ -386,11 +386,14 @@ module cfl_hmap
   )) o_hjoin_valid |=> o_hvr_rsp_valid && o_hvr_rsp.pass)
   else $error("cfl_hmap: epoch join without a passing answer");
 
-  // The epoch moves only at the end of a rotation
+  // The epoch moves only at the end of a rotation. Skip the edge after a reset
+  // edge, where the previous sample still holds the epoch from before the clear.
   a_epoch_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
       !i_rst_n
-  )) epoch_r != $past(
+  )) $past(
+      i_rst_n
+  ) && epoch_r != $past(
       epoch_r
   ) |-> $past(
       rotate_state_r == ROT_WAIT
