@@ -37,7 +37,8 @@ module cfl_alloc_count
 
     // Superblocks released to the pool
     input logic            i_release_take,
-    input logic [SB_W-1:0] i_release_sb
+    input logic [SB_W-1:0] i_release_sb,
+    input logic            i_release_retire
 );
 
   localparam int SB_AW = $clog2(SUPERBLOCKS);
@@ -438,11 +439,12 @@ module cfl_alloc_count
       (!i_vdelta.inc_valid || int'(i_vdelta.inc_sb) < SUPERBLOCKS))
   else $error("cfl_alloc_count: valid-count change names a superblock past the pool");
 
-  // Released superblocks hold no valid unit
+  // A superblock released for erase holds no valid unit. A retired one may
+  // keep units, such as those that its walk could not read.
   a_release_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
       !i_rst_n
-  )) i_release_take |-> shadow_v(
+  )) i_release_take && !i_release_retire |-> shadow_v(
       i_release_sb[SB_AW-1:0]
   ) == 0)
   else
