@@ -624,26 +624,27 @@ module cfl_alloc
       .SUPERBLOCKS   (SUPERBLOCKS),
       .MAP_PAGE_UNITS(MAP_PAGE_UNITS)
   ) u_count (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_sweep        (!active),
-      .i_sweep_index  (sweep_index),
-      .i_vdelta_valid (i_vdelta_valid),
-      .o_vdelta_ready (o_vdelta_ready),
-      .i_vdelta       (i_vdelta),
-      .i_clear_valid  (i_clear_count_valid),
-      .i_clear_sb     (i_clear_count_sb),
-      .o_vcount_valid (o_vcount_valid),
-      .o_vcount_sb    (o_vcount_sb),
-      .o_vcount       (o_vcount),
-      .i_vquery_valid (i_vquery_valid),
-      .o_vquery_ready (o_vquery_ready),
-      .i_vquery_sb    (i_vquery_sb),
-      .o_vanswer_valid(o_vanswer_valid),
-      .o_vanswer_sb   (o_vanswer_sb),
-      .o_vanswer_count(o_vanswer_count),
-      .i_release_take (i_release_valid && o_release_ready),
-      .i_release_sb   (i_release.sb)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sweep         (!active),
+      .i_sweep_index   (sweep_index),
+      .i_vdelta_valid  (i_vdelta_valid),
+      .o_vdelta_ready  (o_vdelta_ready),
+      .i_vdelta        (i_vdelta),
+      .i_clear_valid   (i_clear_count_valid),
+      .i_clear_sb      (i_clear_count_sb),
+      .o_vcount_valid  (o_vcount_valid),
+      .o_vcount_sb     (o_vcount_sb),
+      .o_vcount        (o_vcount),
+      .i_vquery_valid  (i_vquery_valid),
+      .o_vquery_ready  (o_vquery_ready),
+      .i_vquery_sb     (i_vquery_sb),
+      .o_vanswer_valid (o_vanswer_valid),
+      .o_vanswer_sb    (o_vanswer_sb),
+      .o_vanswer_count (o_vanswer_count),
+      .i_release_take  (i_release_valid && o_release_ready),
+      .i_release_sb    (i_release.sb),
+      .i_release_retire(i_release.retire)
   );
 
 
@@ -674,28 +675,36 @@ module cfl_alloc
 
   // Relocations
   a_reloc_placed_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_PLACED |-> tag_state_r[o_reloc_evt.tag] == TAG_FREE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid &&
+      o_reloc_evt.kind == RELOC_PLACED |-> tag_state_r[o_reloc_evt.tag] == TAG_FREE)
   else $error("cfl_alloc: relocation tag %0d placed twice", o_reloc_evt.tag);
 
   a_reloc_taken_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_TAKEN |-> tag_state_r[o_reloc_evt.tag] == TAG_PLACED)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid &&
+      o_reloc_evt.kind == RELOC_TAKEN |-> tag_state_r[o_reloc_evt.tag] == TAG_PLACED)
   else $error("cfl_alloc: relocation tag %0d taken without a placement", o_reloc_evt.tag);
 
   a_reloc_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid && o_reloc_evt.kind == RELOC_DONE |-> tag_state_r[o_reloc_evt.tag] == TAG_TAKEN)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid &&
+      o_reloc_evt.kind == RELOC_DONE |-> tag_state_r[o_reloc_evt.tag] == TAG_TAKEN)
   else $error("cfl_alloc: relocation tag %0d done before it was taken", o_reloc_evt.tag);
 
   a_reloc_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reloc_evt_valid |-> o_reloc_evt.kind != 2'd3)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_reloc_evt_valid |-> o_reloc_evt.kind != 2'd3)
   else $error("cfl_alloc: relocation event of no kind");
 
   a_release_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid && !o_release_ready |=> i_release_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_release_valid && !o_release_ready |=> i_release_valid && $stable(
       i_release
   ))
   else $error("cfl_alloc: release changed before it was taken");
