@@ -162,9 +162,21 @@ Weaknesses
   level (``gcas_valid``, ``gcas_ready``, ``gcas``), so a rename of those
   signals breaks the test.
 * The GC tests' observer records no erase of a walked victim (none in
-  ``gc_race`` or ``gc_steady``), although the ``ERASES`` counter rises. The
-  cause has not been looked into, so no test checks that a walked victim
-  is erased.
+  ``gc_race`` or ``gc_steady``), although the ``ERASES`` counter rises. A
+  released victim goes back to the free pool unerased and is erased once it
+  comes within two of the pool head, which those victims may not reach
+  before the tests end. That has not been checked. Only
+  ``test_gc_map_loss.gc_map_loss_cleared`` checks that its victim is erased,
+  before it is programmed again.
+* After a failed map page read, the collector clears every leftover count
+  that it finds until the next reset, so a count left by a design fault in
+  a later victim is cleared and erased instead of being asserted. A record
+  per superblock would keep the check, at 1,024 bits for the full size.
+* Whether a unit is placed in the cycle in which reset is sampled cannot be
+  seen at the ports. ``test_reset_pulse.reset_pulse_under_writes`` scales
+  the flash times by 1/50,000 so that programs keep pace with a long WRITE
+  and units are placed in most of its cycles. With the 1/5,000 scale of the
+  other reset tests, none of its resets met a placement in one run.
 * ``cfl_top.sv`` holds more than the house limit of about 600 lines of
   logic (826, counted without blank lines, comments and the assertion
   section), nearly all of it instance wiring.
