@@ -176,7 +176,8 @@ Weaknesses
   seen at the ports. ``test_reset_pulse.reset_pulse_under_writes`` scales
   the flash times by 1/50,000 so that programs keep pace with a long WRITE
   and units are placed in most of its cycles. With the 1/5,000 scale of the
-  other reset tests, none of its resets met a placement in one run.
+  other reset tests, the placement credit's assertions did not fire on the
+  design before their mend in one run, so that scale would not catch it.
 * ``cfl_top.sv`` holds more than the house limit of about 600 lines of
   logic (826, counted without blank lines, comments and the assertion
   section), nearly all of it instance wiring.
