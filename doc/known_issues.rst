@@ -100,14 +100,15 @@ Missed targets and timing
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
 * The full-size design meets 360 MHz at the slow corner in synthesis
-  (``make synth``, +30.7 ps in the netlist's own timing report) only when
+  (``make synth``, +45.7 ps in the netlist's own timing report) only when
   it is built for 95% of the period. Built for the full period, the adders
   of the SHA-256 rounds came out as ripple-carry chains that missed by up
   to 45 ps in that report. Place and route has not been run.
 * The port-to-port path from ``i_rst_n`` through the intake's ready to
   ``o_cmd_ready`` has 1,378 ps between its input and output delays. The
-  synthesis layout estimate leaves it +25.6 ps of slack (``make synth``),
-  the least of any reset path, and no layout has timed it yet.
+  synthesis layout estimate gave it between +25.6 and +126 ps of slack in
+  two runs of ``make synth`` on nearly the same logic, and no layout has
+  timed it yet.
 
 Weaknesses
 ----------

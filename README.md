@@ -112,9 +112,9 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +30.7 ps, no failing endpoint (synthesis aimed at 95% of the period, see `tools/README.rst`) | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +147 ps (same run) | `make synth` | no negative slack |
-| cells and registers at full size | 578,156 cells, 133,572 registers, 279 memory macros | `make synth` | |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +45.7 ps, no failing endpoint (synthesis aimed at 95% of the period, see `tools/README.rst`) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +150 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 578,111 cells, 133,573 registers, 279 memory macros | `make synth` | |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
 | line and branch coverage of the Verilator runs | lines 99.1% (4,769 of 4,811), branches 98.1% (1,932 of 1,970); all 21 cover points hit | `make coverage` | 90% each, every cover point |
 | 4,096-entry export with host-mapped reads at half rate | 149,684 cycles | `make test_hmap_targets` | at most 160,000 cycles |
