@@ -170,34 +170,39 @@ module cfl_gc_release
 
 `ifndef SYNTHESIS
   a_release_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_release_valid && !i_release_ready |=> o_release_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_release_valid && !i_release_ready |=> o_release_valid && $stable(
       o_release
   ))
   else $error("cfl_gc_release: release changed before it was taken");
 
   a_eflip_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_eflip_valid && !i_eflip_ready |=> o_eflip_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_eflip_valid && !i_eflip_ready |=> o_eflip_valid)
   else $error("cfl_gc_release: epoch flip dropped before it was taken");
 
   a_vquery_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vquery_valid && !i_vquery_ready |=> o_vquery_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_vquery_valid && !i_vquery_ready |=> o_vquery_valid && $stable(
       o_vquery_sb
   ))
   else $error("cfl_gc_release: count query dropped before it was taken");
 
   a_vanswer_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vanswer_valid |-> (state_r == V_ANSWER) && (i_vanswer_sb == i_sb))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) i_vanswer_valid |-> (state_r == V_ANSWER) && (i_vanswer_sb == i_sb))
   else $error("cfl_gc_release: count answer for superblock %0d with no query", i_vanswer_sb);
 
   // Once every unit is answered and every forced page has moved, only a map
   // loss since reset or an unreadable walked unit can leave a count
   a_count_explained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && !answer_empty |-> map_loss_seen || walk_lost_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) answer && !answer_empty |-> map_loss_seen || walk_lost_r)
   else
     $error(
         "cfl_gc_release: victim %0d keeps %0d units with every unit answered", i_sb, i_vanswer_count
@@ -206,17 +211,21 @@ module cfl_gc_release
   // A victim with a count is erased only after a map loss since reset, and
   // only if every walked unit was read
   a_erase_only_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    answer && !answer_empty && !(map_loss_seen && !walk_lost_r) |=> retire_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) answer && !answer_empty && !(map_loss_seen && !walk_lost_r) |=> retire_r)
   else $error("cfl_gc_release: victim %0d would be erased with units left", i_sb);
 
   a_release_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |-> i_quiet)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) o_release_valid |-> i_quiet)
   else $error("cfl_gc_release: victim %0d released with work left", i_sb);
 
   a_quiet_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != V_IDLE) && (state_r != V_RUN) |-> i_quiet)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) (state_r != V_IDLE) && (state_r != V_RUN) |-> i_quiet)
   else $error("cfl_gc_release: work appeared after the victim went quiet");
 `endif
 
