@@ -1007,8 +1007,8 @@ Figures
 ~~~~~~~
 
 The figures come from a clean run of ``make ci`` on this design, over the
-33 Verilator runs that ``make coverage`` selects. Lines reach 99.1% (4,769
-of 4,811) and branches 98.1% (1,932 of 1,970), and all 21 cover points are
+34 Verilator runs that ``make coverage`` selects. Lines reach 99.1% (4,772
+of 4,814) and branches 98.1% (1,934 of 1,972), and all 21 cover points are
 hit.
 
 ====================== ================ ================
@@ -1018,7 +1018,7 @@ Files                  Lines            Branches
 ``cfl_map*``           99.9%            99.5%
 ``cfl_alloc*``         99.0%            98.8%
 ``cfl_fsch*``          100.0%           99.4%
-``cfl_gc*``            97.5%            95.7%
+``cfl_gc*``            97.5%            95.8%
 ``cfl_hmap*``          100.0%           99.6%
 ``cfl_csr*``           100.0%           100.0%
 ``cfl_fifo``           100.0%           100.0%
