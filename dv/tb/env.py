@@ -6,7 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, Lock, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge, Timer
 from cocotb_bus.bus import Bus
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -1100,6 +1100,30 @@ class CflEnv:
     async def read_register(self, address, error=False):
         async with self.apb_lock:
             return await self._apb().read(address, error_expected=error)
+
+    async def read_in_this_cycle(self, address):
+        """Drive one APB read whose setup phase is the current cycle.
+
+        The caller holds the APB lock and calls this at a falling edge, because the
+        access must land in an exact cycle. Returns o_pready, o_pslverr and o_prdata as
+        the access phase showed them.
+        """
+        handles = self.h
+        clock = handles["i_clk"]
+        handles["i_paddr"].value = address
+        handles["i_pwrite"].value = 0
+        handles["i_pstrb"].value = 0
+        handles["i_psel"].value = 1
+        await FallingEdge(clock)
+        handles["i_penable"].value = 1
+        await RisingEdge(clock)
+        ready = self._sample_bit("o_pready")
+        error = self._sample_bit("o_pslverr")
+        data = self._sample_word("o_prdata")
+        await FallingEdge(clock)
+        handles["i_psel"].value = 0
+        handles["i_penable"].value = 0
+        return ready, error, data
 
     async def write_register(self, address, value, strobe=-1, error=False):
         async with self.apb_lock:

@@ -457,11 +457,10 @@ async def access_at_first_ready_cycle(env, sweep, address):
     """Drive one read whose access phase falls in the first cycle after the next sweep.
 
     It holds the APB lock from the start, before the reset is asserted, and drives the
-    ports itself, because the access must land in an exact cycle. Returns the edge at
+    read itself, because the access must land in an exact cycle. Returns the edge at
     which the access phase was sampled and what the ports showed there.
     """
-    handles = env.h
-    clock = handles["i_clk"]
+    clock = env.h["i_clk"]
     async with env.apb_lock:
         released = env.reset_release_cycle
         while env.reset_release_cycle == released or env.in_reset:
@@ -471,19 +470,7 @@ async def access_at_first_ready_cycle(env, sweep, address):
             await FallingEdge(clock)
         if env.cycle != target - 2:
             env.fail(f"sweep of {sweep} cycles is too short to place a setup phase")
-        handles["i_paddr"].value = address
-        handles["i_pwrite"].value = 0
-        handles["i_pstrb"].value = 0
-        handles["i_psel"].value = 1
-        await FallingEdge(clock)
-        handles["i_penable"].value = 1
-        await RisingEdge(clock)
-        ready = env._sample_bit("o_pready")
-        error = env._sample_bit("o_pslverr")
-        data = env._sample_word("o_prdata")
-        await FallingEdge(clock)
-        handles["i_psel"].value = 0
-        handles["i_penable"].value = 0
+        ready, error, data = await env.read_in_this_cycle(address)
         return target, ready, error, data
 
 

@@ -1,7 +1,7 @@
 """Short reset pulses."""
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, Timer
 
 from model.cfl_model import COUNTER_INDEX, COUNTERS, REG_EPOCH, REG_STATUS, counter_address
 from model.encodings import (HOP_EXPORT, HOP_ILLEGAL, HOP_READ, HOP_WRITE, ST_INVALID, ST_OK,
@@ -54,11 +54,10 @@ class PulseWatch:
 async def read_after_release(env, address):
     """Read one register with its setup phase in the first cycle after the next reset.
 
-    It takes the APB lock before the reset is asserted and drives the ports itself,
+    It takes the APB lock before the reset is asserted and drives the read itself,
     because the access must start in an exact cycle. Returns what the access phase showed.
     """
-    handles = env.h
-    clock = handles["i_clk"]
+    clock = env.h["i_clk"]
     async with env.apb_lock:
         released = env.reset_release_cycle
         while env.reset_release_cycle == released or env.in_reset:
@@ -66,21 +65,7 @@ async def read_after_release(env, address):
         if env.cycle != env.reset_release_cycle:
             env.fail(f"APB setup phase missed the first cycle after the reset released at "
                      f"cycle {env.reset_release_cycle}")
-
-        # Drive the setup phase, then the access phase
-        handles["i_paddr"].value = address
-        handles["i_pwrite"].value = 0
-        handles["i_pstrb"].value = 0
-        handles["i_psel"].value = 1
-        await FallingEdge(clock)
-        handles["i_penable"].value = 1
-        await RisingEdge(clock)
-        ready = env._sample_bit("o_pready")
-        error = env._sample_bit("o_pslverr")
-        data = env._sample_word("o_prdata")
-        await FallingEdge(clock)
-        handles["i_psel"].value = 0
-        handles["i_penable"].value = 0
+        ready, error, data = await env.read_in_this_cycle(address)
     env.log.info("cycle %d: read of %#05x right after the reset: o_pready %s, o_pslverr %s, "
                  "data %s", env.cycle, address, ready, error, data)
     return ready, error, data
