@@ -31,10 +31,13 @@ from . import probes
 
 CLOCK_PERIOD_PS = 2778
 STATUS_GC_ACTIVE = 1 << 3
+STATUS_MAP_LOSS = 1 << 4
 STATUS_KEY_SHIFT = 5
 STATUS_KEY_MASK = 0x3 << STATUS_KEY_SHIFT
 STATUS_EXHAUSTED = 1 << 7
 CTRL_ROTATE = 1 << 0
+CTRL_CLEAR_MAP_LOSS = 1 << 1
+CLEAR_POLLS = 20
 ROTATION_LIMIT = 20_000
 GC_SETTLE_LIMIT = 2_000_000
 
@@ -1100,6 +1103,25 @@ class CflEnv:
     async def read_register(self, address, error=False):
         async with self.apb_lock:
             return await self._apb().read(address, error_expected=error)
+
+    async def clear_map_loss(self):
+        """Write CTRL.CLEAR_MAP_LOSS and wait for STATUS to show the map loss bit clear.
+
+        The specification gives no latency for the clear, so a few reads are allowed.
+        Returns the last STATUS read.
+        """
+        await self.write_register(REG_CTRL, CTRL_CLEAR_MAP_LOSS)
+        self.model.clear_map_loss()
+        written = self.cycle
+        for _ in range(CLEAR_POLLS):
+            status = await self.read_register(REG_STATUS)
+            if not status & STATUS_MAP_LOSS:
+                break
+        self.log.info("map loss reads clear %d cycles after the CTRL write", self.cycle - written)
+        if status & STATUS_MAP_LOSS:
+            self.fail(f"STATUS {status:#x} keeps map loss {self.cycle - written} cycles after "
+                      f"CTRL.CLEAR_MAP_LOSS")
+        return status
 
     async def read_in_this_cycle(self, address):
         """Drive one APB read whose setup phase is the current cycle.

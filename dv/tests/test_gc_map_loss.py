@@ -2,19 +2,16 @@
 
 import cocotb
 
-from model.cfl_model import COUNTER_INDEX, REG_CTRL, REG_STATUS, RELEASE_CLEAR
+from model.cfl_model import COUNTER_INDEX, REG_STATUS, RELEASE_CLEAR
 from model.encodings import (FOP_ERASE, FOP_PROGRAM, HOP_FLUSH, HOP_READ, HOP_WRITE,
                              ST_MEDIA_ERROR, STATUS_NAMES)
-from tb.env import Backpressure
+from tb.env import STATUS_MAP_LOSS, Backpressure
 from tb.gc_cases import gc_env, reset_thresholds
 from tb.gc_traffic import GcObserver, wait_cycles
 from tb.traffic import test_seed, timeout_ns
 from test_gc_retire import map_page_location
 
 MAX_CYCLES = 1_500_000
-STATUS_MAP_LOSS = 1 << 4
-CTRL_CLEAR_MAP_LOSS = 1 << 1
-CLEAR_POLLS = 20
 LOST_SEGMENT = 0
 LOST_UNITS = 10
 VICTIM = 0
@@ -122,16 +119,7 @@ async def map_loss_release(dut, name, clear, reuse_victim):
 
         # Acknowledge the loss, or leave the flag set
         if clear:
-            await env.write_register(REG_CTRL, CTRL_CLEAR_MAP_LOSS)
-            env.model.clear_map_loss()
-            written = env.cycle
-            for _ in range(CLEAR_POLLS):
-                status = await env.read_register(REG_STATUS)
-                if not status & STATUS_MAP_LOSS:
-                    break
-            if status & STATUS_MAP_LOSS:
-                env.fail(f"STATUS {status:#x} keeps map loss {env.cycle - written} cycles "
-                         f"after CTRL.CLEAR_MAP_LOSS")
+            status = await env.clear_map_loss()
             env.log.info("cycle %d: map loss cleared, STATUS %#x", env.cycle, status)
         else:
             env.expect_status_bits = STATUS_MAP_LOSS

@@ -2,10 +2,10 @@
 
 import cocotb
 
-from model.cfl_model import REG_CTRL, REG_STATUS
+from model.cfl_model import REG_STATUS
 from model.encodings import (HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, OOB_MAP, ST_MEDIA_ERROR,
                              ST_OK, ST_READ_ONLY)
-from tb.env import Backpressure
+from tb.env import STATUS_MAP_LOSS, Backpressure
 from tb.gc_cases import early_gc, gc_env, read_only_retirements, reset_thresholds
 from tb.gc_traffic import (GcObserver, PacingWatch, PoolWatch, gc_traffic, runs_of, spread_lbas,
                            wait_cycles)
@@ -13,9 +13,6 @@ from tb.traffic import test_seed, timeout_ns
 from test_gc_failures import ARM_LIMIT, ARM_UNITS, MAX_CYCLES, host_program
 
 STATUS_READ_ONLY = 1 << 2
-STATUS_MAP_LOSS = 1 << 4
-CTRL_CLEAR_MAP_LOSS = 1 << 1
-CLEAR_POLLS = 20
 RESERVE_SET_PER_SEGMENT = 640
 MAP_LOSS_USED_AT_START = 16
 RESERVE_HANG_CYCLES = 100_000
@@ -246,17 +243,8 @@ async def gc_map_loss(dut):
         if command.status != ST_OK:
             env.fail("rewritten lost LBAs still fail")
 
-        # The specification gives no latency for the clear, so allow a few accesses
-        await env.write_register(REG_CTRL, CTRL_CLEAR_MAP_LOSS)
-        written = env.cycle
-        for _ in range(CLEAR_POLLS):
-            status = await env.read_register(REG_STATUS)
-            if not status & STATUS_MAP_LOSS:
-                break
-        env.log.info("map loss reads clear %d cycles after the CTRL write", env.cycle - written)
-        if status & STATUS_MAP_LOSS:
-            env.fail(f"STATUS {status:#x} keeps map loss {env.cycle - written} cycles after "
-                     f"CTRL.CLEAR_MAP_LOSS")
+        # Clear the map loss flag
+        await env.clear_map_loss()
 
         def positive(value):
             """more than zero"""
