@@ -8,7 +8,8 @@ import time
 from collections import OrderedDict, deque
 from dataclasses import dataclass, replace
 
-from .encodings import BEATS_PER_UNIT, TEST_GEOMETRY, UNITS_PER_PAGE, Geometry
+from .encodings import (BEATS_PER_UNIT, SUMMARY_GROUP_UNITS, TEST_GEOMETRY, UNITS_PER_PAGE,
+                        Geometry)
 from .nand_model import (ERASE_CYCLES, PROGRAM_CYCLES, READ_MULTI_CYCLES, READ_SINGLE_CYCLES,
                          TRANSFER_CYCLES_PER_PLANE)
 
@@ -30,7 +31,6 @@ BUCKETS = ["read", "read", "read", "program", "erase"]
 # Superblock states
 SB_FREE, SB_OPEN, SB_FULL, SB_CLOSED, SB_VICTIM, SB_RETIRED = range(6)
 
-GROUP_UNITS = 1024
 MAX_FORCES = 4
 UNMAPPED = -1
 
@@ -944,8 +944,8 @@ class DriveModel:
         victim.next_group += 1
         sb = victim.sb
         seg_entries = self.geometry.seg_entries
-        first = group.index * GROUP_UNITS
-        last = min(first + GROUP_UNITS, self.units_per_sb)
+        first = group.index * SUMMARY_GROUP_UNITS
+        last = min(first + SUMMARY_GROUP_UNITS, self.units_per_sb)
         by_segment = {}
         for offset in range(first, last):
             content = self.contents[sb][offset]

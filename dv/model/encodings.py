@@ -26,6 +26,7 @@ GC_SLOTS = 16
 META_SLOTS = 32
 WB_ENTRIES = 256
 SUBREGION_LBAS = 4096
+SUMMARY_GROUP_UNITS = 1024
 
 # Metadata slot map
 MSLOT_MSHR_BASE = 0
@@ -317,7 +318,8 @@ class Geometry:
         return rest // self.dies, rest % self.dies, plane, unit
 
     def is_summary_offset(self, offset):
-        return offset % 1024 == 1023 or offset == self.units_per_sb - 1
+        last = SUMMARY_GROUP_UNITS - 1
+        return offset % SUMMARY_GROUP_UNITS == last or offset == self.units_per_sb - 1
 
     @property
     def data_units_per_sb(self):

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 from .encodings import (BEATS_PER_UNIT, FCK_DONE, FCK_READ, FCK_TAKEN, FOP_ERASE, FOP_NAMES,
                         FOP_PROGRAM, FOP_READ, FOP_SLOT_READ, FOP_ZERO, L2P, L2P_BUFFERED,
                         L2P_MAPPED, L2P_UNMAPPED, META_SLOTS, MSLOT_MSHR_BASE, MSLOT_PAD,
-                        MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, SUMMARY_MSLOTS,
+                        MSLOT_SUMMARY_BASE, MSLOT_WBT_BASE, SUMMARY_GROUP_UNITS, SUMMARY_MSLOTS,
                         OOB_DATA, OOB_MAP, OOB_PAD, OOB_SUMMARY, POOL_GC, POOL_HOST, POOL_META,
                         PPA, UNITS_PER_PAGE, WB_ENTRIES, BufferSlot, Completion, Oob, split_beat,
                         summary_header, summary_word)
@@ -30,7 +30,6 @@ DIE_TIME_KINDS = ("program", "read", "erase")
 # reported, beyond the number of dies (section Failures of the specification)
 LATE_GROUPS_BEYOND_DIES = 4
 SUMMARY_READ_SLOTS = (20, 21)
-SUMMARY_GROUP = 1024
 
 
 @dataclass
@@ -548,7 +547,7 @@ class NandModel:
                 self.violation(f"{where}: SUMMARY unit from slot {slot.pool}:{slot.index}")
             sb = (oob.lba >> 10) & 0x3FF
             group = oob.lba & 0x3FF
-            if sb != beat.sb or group != offset // 1024:
+            if sb != beat.sb or group != offset // SUMMARY_GROUP_UNITS:
                 self.violation(f"{where}: SUMMARY OOB names sb {sb} group {group}")
             if content is None or content[0] != "B":
                 self.violation(f"{where}: summary slot {mslot} never streamed out")
@@ -719,7 +718,7 @@ class NandModel:
     def _walk_read_failed(self, beat, unit, record):
         """Note a failed summary read, or a unit that a walk by OOB could not read."""
         slot = beat.slots[unit]
-        group = self.geometry.offset(beat.page, beat.die, beat.plane, unit) // SUMMARY_GROUP
+        group = self.geometry.offset(beat.page, beat.die, beat.plane, unit) // SUMMARY_GROUP_UNITS
         if slot.pool == POOL_META and slot.index // UNITS_PER_PAGE in SUMMARY_READ_SLOTS:
             self.oob_walk_groups.add((beat.sb, group))
         elif slot.pool == POOL_GC and record.oob.kind == OOB_DATA and (
@@ -1071,7 +1070,7 @@ class NandModel:
             if epoch != self.epoch:
                 continue
             words = [word for beat in beats for word in split_beat(beat)]
-            base = group * 1024
+            base = group * SUMMARY_GROUP_UNITS
             for index in range(1023):
                 offset = base + index
                 if offset >= geometry.units_per_sb:
