@@ -47,11 +47,13 @@ SYNTH_EFFORT ?= medium
 SYNTH_AIM ?= 0.95
 
 # List the macro Liberty files last, because the first library sets the units
-SYNTH_ARGS = -top $(TOP) -filelist $(FILELIST) -sdc $(SYNTH_SDC) -reset i_rst_n \
+# $(1) top module, $(2) constraints
+synth_args = -top $(1) -filelist $(FILELIST) -sdc $(2) -reset i_rst_n \
   -define CFL_ASAP7_MACROS -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -aim $(SYNTH_AIM) \
   -rc $(ASAP7_DIR)/setRC.tcl $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
   $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)) \
   $(addprefix -lef ,$(SYNTH_LEFS))
+SYNTH_ARGS = $(call synth_args,$(TOP),$(SYNTH_SDC))
 
 SYNTH := $(CONFIGS:%=synth-%)
 .PHONY: synth $(SYNTH)
@@ -68,3 +70,5 @@ $(SYNTH): synth-%:
 	@grep -q "\[FLOW-040\]" $(BUILD)/synth/$*/synth.log || { echo "no FLOW-040 result in the log"; exit 1; }
 	@grep -hE "\[FLOW-04[02]\]" $(BUILD)/synth/$*/synth.log
 	@cat $(BUILD)/synth/$*/summary.txt
+
+include tools/layout.mk
