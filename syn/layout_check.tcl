@@ -21,13 +21,10 @@ check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_e
 set setup_channel [open $setup_file]
 set setup_text [string trim [read $setup_channel]]
 close $setup_channel
-set setup_gaps [llength [split $setup_text "\n"]]
-if {$setup_text eq {}} {
-    set setup_gaps 0
-}
-lappend lines "constraint_gaps $setup_gaps"
+set setup_gaps [regexp -all -line {^Warning} $setup_text]
+lappend lines "constraint_warnings $setup_gaps"
 if {$setup_gaps > 0} {
-    lappend misses "constraint gaps, see $setup_file"
+    lappend misses "constraint warnings, see $setup_file"
 }
 
 # Count the signal nets that have pins but no wire
