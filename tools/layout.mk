@@ -36,7 +36,7 @@ $(LAYOUT_UNITS:%=layout-synth-%): layout-synth-%:
 	@echo "== synthesize $* for layout (gatesyn, slow corner)"
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 platform at '$(ASAP7_DIR)': set FLOW_HOME or ASAP7_DIR"; exit 1; }
 	@rm -rf $(BUILD)/layout/$*/synth && mkdir -p $(BUILD)/layout/$*/synth
-	gatesyn tools/synth.tcl $(call synth_args,$*,$(LAYOUT_SDC)) -out $(BUILD)/layout/$*/synth \
+	@gatesyn tools/synth.tcl $(call synth_args,$*,$(LAYOUT_SDC)) -out $(BUILD)/layout/$*/synth \
 	  > $(BUILD)/layout/$*/synth/synth.log 2>&1 || { tail -20 $(BUILD)/layout/$*/synth/synth.log; exit 1; }
 	@grep -hE "\[FLOW-04[02]\]" $(BUILD)/layout/$*/synth/synth.log
 
