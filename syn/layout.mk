@@ -21,8 +21,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 50
+# The macros keep 5 um free on every side for the wires to their pins, and
+# the core leaves room for these halos in the units with many macros.
+export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 5 5
+export RTLMP_ARGS = -halo_width 5 -halo_height 5 -use_full_halo -keep_gaps -target_util $(PLACE_DENSITY)
+export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)layout_floorplan.tcl
 
 # Check the finished layout
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_check.tcl
