@@ -14,6 +14,9 @@ LAYOUT_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x3
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# The platform's memory macros are abstracts with no layout of their own
+export GDS_ALLOW_EMPTY = fake(ram|regfile).*
+
 # Time setup and hold at the slow and the fast corner
 # The macros have one Liberty view, which both corners read.
 export CORNERS = WC BC
