@@ -1,7 +1,7 @@
 # Synthesis and timing of one configuration
 
 # Read the options
-array set option {top {} sdc {} out {} filelist {} threads 1 effort medium aim 1}
+array set option {top {} sdc {} out {} filelist {} threads 1 effort medium aim 1 stages {}}
 set defines {}
 set parameters {}
 set libraries {}
@@ -11,7 +11,7 @@ set resets {}
 set rc_script {}
 foreach {name value} $argv {
     switch -- $name {
-        -top - -sdc - -out - -filelist - -threads - -effort - -aim {
+        -top - -sdc - -out - -filelist - -threads - -effort - -aim - -stages {
             set option([string range $name 1 end]) $value
         }
         -define { lappend defines $value }
@@ -85,7 +85,13 @@ read_sdc $option(sdc)
 set_layout_estimate -figures [list aim $option(aim)]
 puts "synth: aiming at [expr {$option(aim) * 100}]% of the period"
 puts "synth: building $option(top) from [llength $sources] files"
-synthesize -effort $option(effort)
+
+# Keep the inner stages where asked, as hints for the equivalence check
+set build_options [list -effort $option(effort)]
+if {$option(stages) ne {}} {
+    lappend build_options -stages $option(stages)
+}
+synthesize {*}$build_options
 
 # Write the netlist and the reports
 puts "synth: writing netlist and reports to $out"
