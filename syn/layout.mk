@@ -27,6 +27,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The macros keep 5 um free on every side for the wires to their pins, and
 # the core leaves room for these halos in the units with many macros.
 export CORE_UTILIZATION = 35
+
+# The map unit is nearly all macros and needs no room for halos, so its core
+# is packed tighter to keep its clock tree short. A deeper tree asks for more
+# hold buffers on the input paths, which then miss setup at the slow corner.
+ifeq ($(LAYOUT_UNIT),cfl_map)
+export CORE_UTILIZATION = 50
+endif
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 5 5
 export RTLMP_ARGS = -halo_width 5 -halo_height 5 -use_full_halo -keep_gaps -target_util $(PLACE_DENSITY)
