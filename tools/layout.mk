@@ -9,6 +9,13 @@ LAYOUT_SDC := syn/$(TOP).sdc
 LAYOUT_JOBS ?= 3
 LAYOUT_CORES ?= $(shell nproc)
 LAYOUT_PNR := $(shell command -v laypnr)
+
+# Bound the skew of the clock tree
+# The tree builder otherwise spends up to 400 ps of skew on register paths.
+# Registers clocked late then need that much more hold delay behind the
+# inputs, which are timed from the clock port, and the hold buffers made
+# the input paths of cfl_map miss setup at the slow corner.
+LAYOUT_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 150
 LAYOUT := $(LAYOUT_UNITS:%=layout-%)
 .PHONY: pnr layout-summary $(LAYOUT) $(LAYOUT_UNITS:%=layout-synth-%) $(LAYOUT_UNITS:%=layout-flow-%) \
   $(LAYOUT_UNITS:%=layout-eqcheck-%)
@@ -65,7 +72,7 @@ $(LAYOUT_UNITS:%=layout-flow-%): layout-flow-%: layout-synth-%
 	env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) LAYOUT_UNIT=$* \
 	  LAYOUT_NETLIST=$(abspath $(BUILD)/layout/$*/synth/$*.v) WORK_HOME=$(abspath $(BUILD)/layout/$*/flow) \
-	  OPENROAD_EXE=$(LAYOUT_PNR) NUM_CORES=$(LAYOUT_CORES) > $(BUILD)/layout/$*/flow.log 2>&1 || status=1; \
+	  OPENROAD_EXE=$(LAYOUT_PNR) NUM_CORES=$(LAYOUT_CORES) CTS_ARGS='$(LAYOUT_CTS_ARGS)' > $(BUILD)/layout/$*/flow.log 2>&1 || status=1; \
 	check=$(BUILD)/layout/$*/flow/reports/asap7/$*/base/layout_check.txt; \
 	if [[ -f $$check ]]; then cp $$check $(BUILD)/layout/$*/check.txt; cat $$check; fi; \
 	if [[ $$status -ne 0 ]]; then tail -20 $(BUILD)/layout/$*/flow.log; echo "layout of $* failed"; fi; \
