@@ -8,6 +8,13 @@ sim_command = poppy sim $(1) --top $(2) --timescale 1ns/1ps \
   -vpi $(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) \
   --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 
+# Run a netlist under cocotb in four states from X, with the ASAP7 cell models
+# and no specify blocks: $(1) sources and options, $(2) toplevel, $(3) seed
+gate_cell_models = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+gate_sim_command = poppy sim $(1) --top $(2) --timescale 1ns/1ps -nospecify \
+  -vpi $(shell $(PYTHON) -m cocotb_tools.config --lib-name-path vpi icarus) --seed $(3)
+
 # Refuse latches, loops and undriven or multiply driven nets, with the
 # memory macros kept as black boxes
 ELAB_CONFIGS ?= $(CONFIGS)
