@@ -243,6 +243,12 @@ class CflEnv:
         self._drive("i_flash_idle", 1)
         self._drive("i_rst_n", 0)
         self.mout.pause = True
+
+        # Hold both streams in reset until the first release, because their
+        # drivers sample tready and tvalid at every edge and a netlist run
+        # from unknown values leaves them unknown until reset is sampled
+        self.mout.assert_reset(True)
+        self.min.assert_reset(True)
         Clock(self.h["i_clk"], CLOCK_PERIOD_PS, unit="ps", impl="gpi").start(start_high=False)
         cocotb.start_soon(self._engine())
         return await self.reset(reset_cycles, first=first)
@@ -321,6 +327,7 @@ class CflEnv:
 
     def _release_reset(self):
         self.mout.assert_reset(False)
+        self.min.assert_reset(False)
         self.idle_hold_until = self.cycle + self.reset_plan["hold_idle"]
         self._drive("i_rst_n", 1)
         self.in_reset = False

@@ -4,6 +4,7 @@ import cocotb
 
 from model.encodings import HOP_FLUSH, HOP_READ, HOP_UNMAP, HOP_WRITE, ST_OK
 from tb.env import CflEnv
+from tb.gc_cases import bench_geometry
 from tb.traffic import test_seed, timeout_ns
 
 MAX_CYCLES = 60_000
@@ -11,7 +12,7 @@ MAX_CYCLES = 60_000
 
 @cocotb.test(timeout_time=timeout_ns(MAX_CYCLES), timeout_unit="ns")
 async def smoke(dut):
-    env = CflEnv(dut, test_seed("smoke"), max_cycles=MAX_CYCLES)
+    env = CflEnv(dut, test_seed("smoke"), geometry=bench_geometry(), max_cycles=MAX_CYCLES)
 
     # Offer a write from reset on, so it lands in the first cycle after the sweep
     first = await env.start(first=(HOP_WRITE, 5, 3))
