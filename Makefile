@@ -264,6 +264,42 @@ $(BENCHES:%=verilator-%): verilator-%:
 	$(MAKE) -s --no-print-directory -j $(VERILATOR_BUILD_JOBS) \
 	  -C $(BUILD)/verilator/$*/obj -f Vtop.mk > $(BUILD)/verilator/$*/build.log
 
+# Synthesized netlist at the test geometry, run with the cell models and the
+# macro models from unknown values. GATES_NETLIST names a netlist that is
+# already built, and by default the test configuration is synthesized first.
+GATES_CONFIG := test
+GATES_NETLIST ?=
+gates_netlist = $(or $(GATES_NETLIST),$(BUILD)/synth/$(GATES_CONFIG)/$(TOP).v)
+GATES_SOURCES = $(gates_netlist) $(gate_cell_models) $(MACRO_FILES)
+
+# The top-level test that runs on the netlist, from the top-level bench
+GATES_TEST ?= test_smoke
+netlist_DIR := dv/tests
+netlist_TOPLEVEL := $(TOP)
+netlist_PARAMS := $(PARAMS_$(GATES_CONFIG))
+
+# Reset sampled at this many clock edges, one being the shortest reset that
+# the specification allows
+GATES_RESET_EDGES ?= 1
+netreset_DIR := dv/netlist_tb
+netreset_MODULES := test_netlist_reset
+netreset_TOPLEVEL := $(TOP)
+netreset_PARAMS := $(PARAMS_$(GATES_CONFIG))
+
+.PHONY: gates gates-netlist gates-test gates-reset
+
+gates: gates-test gates-reset
+
+gates-netlist: $(if $(GATES_NETLIST),,synth-$(GATES_CONFIG))
+	@test -s $(gates_netlist) || { echo "no netlist at $(gates_netlist)"; exit 1; }
+	@echo "== netlist $(gates_netlist)"
+
+gates-test: gates-netlist
+	$(call run_cocotb,netlist,$(GATES_TEST),gates,$(call gate_sim_command,$(GATES_SOURCES),$(TOP),$(call seed_of,$(GATES_TEST))))
+
+gates-reset: gates-netlist
+	$(call run_cocotb,netreset,$(netreset_MODULES),gates,$(call gate_sim_command,$(GATES_SOURCES),$(TOP),$(SEED)),RESET_EDGES=$(GATES_RESET_EDGES))
+
 # Formal proofs, one SymbiYosys file a unit, each run in its own folder.
 # sby exits non-zero on a failed, undecided or timed-out task.
 

@@ -34,6 +34,20 @@ do not fail the run.
   ``test_map4_failures`` out because they take over an hour, and ``make
   test-map4`` runs them.
 
+The reset check of the synthesized netlist below is listed without its case
+name, so that it still fails ``make gates-reset`` and ``make pnr``.
+
+* ``make gates-reset`` fails on the netlist of the test configuration,
+  because ``o_exp_tlast`` and ``o_mout_tlast`` are X in every cycle after
+  a reset sampled at one edge, from the first cycle after the release to
+  the end of the check, 500 cycles after the sweep. Their valids are low
+  throughout, and every other control output is known from the first
+  cycle. The same check on the RTL in four states (``make gates-reset``
+  with ``GATES_SOURCES`` set to the RTL sources and the test parameters)
+  shows the same two outputs unknown, so the cause lies in the RTL and not
+  in synthesis. The requirements ask for every control output to be known
+  once reset has been left.
+
 Tests outside CI
 ----------------
 
@@ -64,9 +78,8 @@ Tests outside CI
 Missing features
 ----------------
 
-* The layout flow (``make pnr``), the equivalence check of the routed
-  netlist and the gate-level test of the synthesized netlist are not set
-  up.
+* The layout flow (``make pnr``) and the equivalence check of the routed
+  netlist are not set up.
 * The formal proofs leave out the map unit's waiter lists (128 entries, a
   size fixed by the package, where a bounded run stalled at 11 cycles), the
   intake's tag table (checked in simulation only), and the export at its

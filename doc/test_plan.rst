@@ -205,6 +205,35 @@ A run takes its seed from ``SEED_<module>`` if set, else from ``SEED`` (1).
 ``EXTRA_SEEDS`` (2, 3 and 4), in run folders named ``<module>-seed<N>``, so
 that reset is tried from several random start states.
 
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gates``, which ``make pnr`` runs, takes the synthesized netlist of
+the test configuration and runs it in four states from unknown values, with
+the cell models and the memory macro models (see the section Gate-level
+simulation of the tools notes).
+Nothing of the design is read by name, so both checks see only the ports.
+
+============================================= ==================================================
+Test                                          Covers
+============================================= ==================================================
+``test_smoke.smoke`` (``make gates-test``)    The smoke test of the top-level bench against the
+                                              netlist, with the geometry of the test
+                                              configuration. It checks the data end to end
+                                              against the model and reads the ID and GEOMETRY
+                                              registers.
+``test_netlist_reset.netlist_reset_known``    Reset sampled at one clock edge after a start from
+(``make gates-reset``)                        unknown values, with the inputs idle. Every valid,
+                                              ready and last output, ``o_pready`` and
+                                              ``o_pslverr`` must be known in every cycle from the
+                                              release until 500 cycles after the sweep, and each
+                                              payload while the output that qualifies it is
+                                              high. The test also fails if no control output is
+                                              unknown before the first edge, or if
+                                              ``o_cmd_ready`` has not risen 4,000 cycles after
+                                              the release.
+============================================= ==================================================
+
 Tests
 -----
 

@@ -99,6 +99,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 | `make test_write_target` | the write target of the requirements (some 15 million cycles, hours, outside CI) |
 | `make test-hmap`, `make test-sha` | the unit benches of the host-held map and its HMAC pipes |
 | `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
+| `make gates` | the synthesized netlist of the test configuration in the simulator, from unknown values: the smoke test (`make gates-test`) and the reset check (`make gates-reset`), part of the release checks (see `tools/README.rst`) |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of four units at small sizes (`formal/`, listed in the test plan) |
 | `make mutants` | the mutant table of `dv/mutants` |
