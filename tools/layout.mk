@@ -12,11 +12,14 @@ LAYOUT_PNR := $(shell command -v laypnr)
 LAYOUT := $(LAYOUT_UNITS:%=layout-%)
 .PHONY: pnr layout-summary $(LAYOUT) $(LAYOUT_UNITS:%=layout-synth-%) $(LAYOUT_UNITS:%=layout-flow-%)
 
-# Lay out every unit, then list the results
+# Lay out every unit and list the results, then run the synthesized netlist
+# of the test configuration through its top-level test and reset check
+GATES_JOBS ?= 2
 pnr:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j $(LAYOUT_JOBS) -O $(LAYOUT) || status=1; \
 	$(MAKE) --no-print-directory layout-summary || status=1; \
+	$(MAKE) --no-print-directory -k -j $(GATES_JOBS) -O gates || status=1; \
 	exit $$status
 
 layout-summary:
