@@ -172,12 +172,14 @@ module cfl_alloc_mout
   end
 
   // Queue beats for the port
+  // tlast is held low while no beat is offered, because the queue entries
+  // have no reset and would leave it unknown after reset.
   assign out_count = out_wr_r - out_rd_r;
   assign out_head = out_mem_r[out_rd_r[OUT_PTR_W-2:0]];
   assign out_pop = o_mout_tvalid && i_mout_tready;
   assign o_mout_tvalid = out_count != '0;
   assign o_mout_tdata = out_head.data;
-  assign o_mout_tlast = out_head.last;
+  assign o_mout_tlast = o_mout_tvalid && out_head.last;
   assign o_mout_tdest = out_head.dest;
 
   always_ff @(posedge i_clk) begin
