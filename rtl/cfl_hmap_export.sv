@@ -357,8 +357,10 @@ module cfl_hmap_export
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
+      beat_last_r  <= 1'b0;
     end else if (beat_load) begin
       beat_valid_r <= 1'b1;
+      beat_last_r  <= beat_final;
     end else if (i_exp_tready) begin
       beat_valid_r <= 1'b0;
     end
@@ -370,7 +372,6 @@ module cfl_hmap_export
       beat_r.epoch      <= epoch_r;
       beat_r.generation <= generation_r;
       beat_r.l2p        <= rob_entry_r[send_index];
-      beat_last_r       <= beat_final;
     end
   end
 
