@@ -34,20 +34,6 @@ do not fail the run.
   ``test_map4_failures`` out because they take over an hour, and ``make
   test-map4`` runs them.
 
-The reset check of the synthesized netlist below is listed without its case
-name, so that it still fails ``make gates-reset`` and ``make pnr``.
-
-* ``make gates-reset`` fails on the netlist of the test configuration,
-  because ``o_exp_tlast`` and ``o_mout_tlast`` are X in every cycle after
-  a reset sampled at one edge, from the first cycle after the release to
-  the end of the check, 500 cycles after the sweep. Their valids are low
-  throughout, and every other control output is known from the first
-  cycle. The same check on the RTL in four states (``make gates-reset``
-  with ``GATES_SOURCES`` set to the RTL sources and the test parameters)
-  shows the same two outputs unknown, so the cause lies in the RTL and not
-  in synthesis. The requirements ask for every control output to be known
-  once reset has been left.
-
 Tests outside CI
 ----------------
 
@@ -78,8 +64,6 @@ Tests outside CI
 Missing features
 ----------------
 
-* The layout flow (``make pnr``) and the equivalence check of the routed
-  netlist are not set up.
 * The formal proofs leave out the map unit's waiter lists (128 entries, a
   size fixed by the package, where a bounded run stalled at 11 cycles), the
   intake's tag table (checked in simulation only), and the export at its
@@ -116,15 +100,27 @@ Missed targets and timing
   (``make synth``, +45.7 ps in the netlist's own timing report) only when
   it is built for 95% of the period. Built for the full period, the adders
   of the SHA-256 rounds came out as ripple-carry chains that missed by up
-  to 45 ps in that report. Place and route has not been run.
+  to 45 ps in that report. The block is laid out only unit by unit
+  (``make pnr``), so paths that cross from one unit into another are timed
+  as a whole in synthesis alone, and in each unit's layout against the port
+  budget of the constraints.
 * The port-to-port path from ``i_rst_n`` through the intake's ready to
   ``o_cmd_ready`` has 1,378 ps between its input and output delays. The
   synthesis layout estimate gave it between +25.6 and +126 ps of slack in
-  two runs of ``make synth`` on nearly the same logic, and no layout has
-  timed it yet.
+  two runs of ``make synth`` on nearly the same logic. In the layout of
+  ``cfl_cmd`` it met the clock, with the unit's worst setup slack +996.1 ps
+  (``make pnr``).
 
 Weaknesses
 ----------
+
+* The layout of ``cfl_map`` met setup at the slow corner by +43.9 ps
+  (``make pnr``), after more than 100,000 hold buffers behind its inputs,
+  whose delays are timed from the clock port while its clock tree has some
+  500 to 630 ps of latency. Earlier settings of the same flow missed by up
+  to 300 ps, so a small change of the unit or of the flow can make it miss.
+* The memory macros of the platform have one Liberty view, so the fast
+  corner of the layouts times them with their slow-corner delays.
 
 * Rows m34 and m36 of the mutant table are caught only by
   ``test_gc_mutants``, which runs on a bench of its own with two summary
