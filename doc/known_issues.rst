@@ -115,9 +115,9 @@ Weaknesses
 ----------
 
 * The layout of ``cfl_map`` met setup at the slow corner by +43.9 ps
-  (``make pnr``), after more than 100,000 hold buffers behind its inputs,
-  whose delays are timed from the clock port while its clock tree has some
-  500 to 630 ps of latency. Earlier settings of the same flow missed by up
+  (``make pnr``), with some 27,000 hold buffers in its layout, most of
+  them behind its inputs, whose delays are timed from the clock port while
+  its clock tree has 516 to 631 ps of latency. Earlier settings of the same flow missed by up
   to 300 ps, so a small change of the unit or of the flow can make it miss.
 * The memory macros of the platform have one Liberty view, so the fast
   corner of the layouts times them with their slow-corner delays.
