@@ -96,11 +96,18 @@ Missed targets and timing
   still open.
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
-* The full-size design meets 360 MHz at the slow corner in synthesis
-  (``make synth``, +45.7 ps in the netlist's own timing report) only when
-  it is built for 95% of the period. Built for the full period, the adders
-  of the SHA-256 rounds came out as ripple-carry chains that missed by up
-  to 45 ps in that report. The block is laid out only unit by unit
+* The full-size netlist of ``make synth`` misses 360 MHz at the slow corner
+  in its own timing report by 15.8 ps at two endpoints, bits 38 and 39 of
+  the 40-bit credit counter of the collector's pacing (``cfl_gc_pace``),
+  while the synthesis layout estimate gives +146 ps. The previous design
+  met by +45.7 ps in that report. Only the last two RTL changes, one reset
+  and one gate in other units, lie between the two runs, so the change is
+  one of the cells drawn, and it was not mended in this landing. The
+  estimate times carry chains faster than the netlist timing does, and the
+  unit layout of ``cfl_gc`` meets the clock by +166.8 ps. The build aims at
+  95% of the period for the same reason: built for the full period, the
+  adders of the SHA-256 rounds came out as ripple-carry chains that missed
+  by up to 45 ps in that report. The block is laid out only unit by unit
   (``make pnr``), so paths that cross from one unit into another are timed
   as a whole in synthesis alone, and in each unit's layout against the port
   budget of the constraints.

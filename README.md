@@ -114,9 +114,9 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +45.7 ps, no failing endpoint (synthesis aimed at 95% of the period, see `tools/README.rst`) | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +150 ps (same run) | `make synth` | no negative slack |
-| cells and registers at full size | 578,111 cells, 133,573 registers, 279 memory macros | `make synth` | |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -15.8 ps at 2 endpoints, the 40-bit credit counter of `cfl_gc_pace` (synthesis aimed at 95% of the period, see `tools/README.rst`; listed in `doc/known_issues.rst`) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +146 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 577,552 cells, 133,572 registers, 279 memory macros | `make synth` | |
 | layouts of the seven units at full size, unit by unit | all placed and routed (`cfl_alloc` and `cfl_hmap` laid out again after the last RTL change, the others not) with every net routed, no router violation and no constraint gap, and every routed netlist proved equal to its RTL | `make pnr` | release checks |
 | worst setup slack of the unit layouts, slow corner | +43.9 ps (`cfl_map`), the other units +166.8 ps and more | `make pnr` | no negative slack |
 | worst hold slack of the unit layouts, fast corner | +15.6 ps (`cfl_alloc`) | `make pnr` | no negative slack |
