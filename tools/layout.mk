@@ -22,8 +22,7 @@ LAYOUT := $(LAYOUT_UNITS:%=layout-%)
 
 # Equivalence check of the routed netlists, against the slow-corner cells and
 # the macros, which stay boxes compared at their pins
-EQCHECK_MACRO_LIBS := $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)
-EQCHECK_LIBS := $(SYNTH_CELL_LIBS) $(EQCHECK_MACRO_LIBS)
+EQCHECK_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 EQCHECK_THREADS ?= $(LAYOUT_CORES)
 EQCHECK_WALL_S ?= 7200
 comma := ,
@@ -73,7 +72,7 @@ $(LAYOUT_UNITS:%=layout-flow-%): layout-flow-%: layout-synth-%
 	@rm -rf $(BUILD)/layout/$*/flow $(BUILD)/layout/$*/check.txt
 	@status=0; \
 	env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) LAYOUT_UNIT=$* \
+	  DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) LAYOUT_UNIT=$* LAYOUT_MACROS='$(MACROS)' \
 	  LAYOUT_NETLIST=$(abspath $(BUILD)/layout/$*/synth/$*.v) WORK_HOME=$(abspath $(BUILD)/layout/$*/flow) \
 	  OPENROAD_EXE=$(LAYOUT_PNR) NUM_CORES=$(LAYOUT_CORES) CTS_ARGS='$(LAYOUT_CTS_ARGS)' > $(BUILD)/layout/$*/flow.log 2>&1 || status=1; \
 	check=$(BUILD)/layout/$*/flow/reports/asap7/$*/base/layout_check.txt; \
@@ -90,7 +89,7 @@ $(LAYOUT_UNITS:%=layout-eqcheck-%): layout-eqcheck-%: layout-flow-%
 	@rm -rf $(BUILD)/layout/$*/eqcheck $(BUILD)/layout/$*/eqcheck.txt && mkdir -p $(BUILD)/layout/$*/eqcheck/ref
 	@test -f $(BUILD)/layout/$*/flow/results/asap7/$*/base/6_final.v || { echo "no routed netlist of $*"; exit 1; }
 	@test -d $(BUILD)/layout/$*/synth/stages || { echo "no synthesis stages of $*"; exit 1; }
-	gatesyn ref --top $* -D CFL_ASAP7_MACROS $(addprefix --lib ,$(EQCHECK_MACRO_LIBS)) -f $(FILELIST) \
+	gatesyn ref --top $* -D CFL_ASAP7_MACROS $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) -f $(FILELIST) \
 	  -o $(BUILD)/layout/$*/eqcheck/ref/$*.v --findings $(BUILD)/layout/$*/eqcheck/ref/findings.txt \
 	  > $(BUILD)/layout/$*/eqcheck/ref/ref.log 2>&1 || { cat $(BUILD)/layout/$*/eqcheck/ref/ref.log; exit 1; }
 	@awk '$$1 !~ /^(wire|file|module|memory|box)$$/ { print "reference finding: " $$0 }' \

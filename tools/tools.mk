@@ -38,6 +38,7 @@ ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
 SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)
 SYNTH_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(MACROS:%=$(ASAP7_DIR)/lef/%.lef)
 
@@ -58,7 +59,7 @@ SYNTH_AIM ?= 0.95
 synth_args = -top $(1) -filelist $(FILELIST) -sdc $(2) -reset i_rst_n \
   -define CFL_ASAP7_MACROS -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -aim $(SYNTH_AIM) \
   -rc $(ASAP7_DIR)/setRC.tcl $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
-  $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(MACROS:%=$(ASAP7_LIB_DIR)/%.lib)) \
+  $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
   $(addprefix -lef ,$(SYNTH_LEFS))
 SYNTH_ARGS = $(call synth_args,$(TOP),$(SYNTH_SDC))
 
