@@ -8,9 +8,7 @@ export DESIGN_NICKNAME = $(LAYOUT_UNIT)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
 export SDC_FILE = $(LAYOUT_DIR)cfl_top.sdc
 
-# Memory macros
-LAYOUT_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
-  fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+# Memory macros, named by the caller from the macro list of the RTL
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
@@ -36,7 +34,8 @@ export CORE_UTILIZATION = 50
 endif
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 5 5
-export RTLMP_ARGS = -halo_width 5 -halo_height 5 -use_full_halo -keep_gaps -target_util $(PLACE_DENSITY)
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+  -use_full_halo -keep_gaps -target_util $(PLACE_DENSITY)
 export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)layout_floorplan.tcl
 
 # Check the finished layout
