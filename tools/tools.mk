@@ -68,7 +68,22 @@ SYNTH := $(CONFIGS:%=synth-%)
 
 synth: synth-full
 
-# Synthesize one configuration, then show the layout estimate and the summary
+# Configurations whose netlist must meet the clock; the test geometry is not
+# a timing target
+SYNTH_TIMED := full
+
+# Fail on negative setup slack or a failing endpoint in the summary $(1), and
+# on a summary without both figures as numbers
+check_synth_slack = awk '$$1 == "worst_setup_slack_ps" { slack = $$2; seen++ } \
+  $$1 == "failing_endpoints" { failing = $$2; seen++ } \
+  END { if (seen != 2 || slack !~ /^-?[0-9]+(\.[0-9]+)?$$/ || failing !~ /^[0-9]+$$/) { \
+      print "no slack figures in $(1)"; exit 1 } \
+    if (slack + 0 < 0 || failing + 0 > 0) { \
+      print "netlist misses the clock: worst setup slack " slack " ps, " failing " failing endpoints"; exit 1 } \
+    print "netlist meets the clock: worst setup slack " slack " ps" }' $(1)
+
+# Synthesize one configuration, then show the layout estimate and the summary,
+# and check the slack of a timed configuration
 $(SYNTH): synth-%:
 	@echo "== synthesize $* (gatesyn, slow corner)"
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 platform at '$(ASAP7_DIR)': set FLOW_HOME or ASAP7_DIR"; exit 1; }
@@ -78,5 +93,6 @@ $(SYNTH): synth-%:
 	@grep -q "\[FLOW-040\]" $(BUILD)/synth/$*/synth.log || { echo "no FLOW-040 result in the log"; exit 1; }
 	@grep -hE "\[FLOW-04[02]\]" $(BUILD)/synth/$*/synth.log
 	@cat $(BUILD)/synth/$*/summary.txt
+	@$(if $(filter $*,$(SYNTH_TIMED)),$(call check_synth_slack,$(BUILD)/synth/$*/summary.txt))
 
 include tools/layout.mk
