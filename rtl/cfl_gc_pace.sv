@@ -30,6 +30,9 @@ module cfl_gc_pace
   // cycle's change holds the largest placement count times a count
   localparam int CREDIT_W = 2 * VCOUNT_W + 4;
   localparam int DELTA_W = VCOUNT_W + CREDIT_ADD_W + 1;
+  localparam int LOWER_W = DELTA_W;
+  localparam int UPPER_W = CREDIT_W - LOWER_W;
+  localparam int CARRY_W = 2;
   localparam logic [VCOUNT_W-1:0] DATA_UNITS_COUNT = VCOUNT_W'(DATA_UNITS);
 
   logic                    victim_r;
@@ -45,7 +48,14 @@ module cfl_gc_pace
   logic                    checked_r;
   logic                    delta_valid_r;
   logic [     DELTA_W-1:0] delta_r;
-  logic [    CREDIT_W-1:0] credit_r;
+  logic [     LOWER_W-1:0] delta_lower;
+  logic [       LOWER_W:0] lower_sum;
+  logic [     CARRY_W-1:0] carry_nxt;
+  logic [     LOWER_W-1:0] credit_lower_r;
+  logic [     UPPER_W-1:0] credit_upper_r;
+  logic [     CARRY_W-1:0] credit_carry_r;
+  logic [     UPPER_W-1:0] credit_upper;
+  logic [    CREDIT_W-1:0] credit;
   logic                    credit_high;
   logic                    credit_low;
   logic                    credit_stop;
@@ -84,14 +94,33 @@ module cfl_gc_pace
         DELTA_W'(wear_r && checked_r);
   end
 
+  // Keep the credit as a lower part, an upper part and a pending carry of
+  // -1, 0 or +1 into the upper part, because an add across the whole credit
+  // in one cycle misses the clock. An update adds the change to the lower
+  // part alone and leaves its carry out, less the sign of the change, for
+  // the next update of the upper part. The checks below see the whole value.
+  if (LOWER_W < DELTA_W || UPPER_W < CARRY_W) begin : g_bad_credit_split
+    $error("cfl_gc_pace: the credit split does not fit a %0d-bit change", DELTA_W);
+  end
+
+  // Add the change to the lower part
+  assign delta_lower = LOWER_W'({{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r});
+  assign lower_sum = {1'b0, credit_lower_r} + {1'b0, delta_lower};
+  assign carry_nxt = {1'b0, lower_sum[LOWER_W]} - {1'b0, delta_r[DELTA_W-1]};
+
+  // Join the parts with the pending carry
+  assign credit_upper = credit_carry_r[CARRY_W-1] ? credit_upper_r - UPPER_W'(1) :
+      credit_upper_r + UPPER_W'(credit_carry_r[0]);
+  assign credit = {credit_upper, credit_lower_r};
+
   // Stop the credit once it has passed a quarter of its range in the
   // direction of the change. A change is far smaller than that quarter, so
   // the sum never wraps and no carry-out has to be checked.
-  assign credit_high = !credit_r[CREDIT_W-1] && credit_r[CREDIT_W-2];
-  assign credit_low = credit_r[CREDIT_W-1] && !credit_r[CREDIT_W-2];
+  assign credit_high = !credit[CREDIT_W-1] && credit[CREDIT_W-2];
+  assign credit_low = credit[CREDIT_W-1] && !credit[CREDIT_W-2];
   assign credit_stop = delta_r[DELTA_W-1] ? credit_low : credit_high;
 
-  assign credit_positive = !credit_r[CREDIT_W-1] && (credit_r != '0);
+  assign credit_positive = !credit[CREDIT_W-1] && (credit != '0);
   assign pool_low = i_free_count <= POOL_W'(i_gc_low);
 
   always_ff @(posedge i_clk) begin
@@ -101,7 +130,9 @@ module cfl_gc_pace
       wear_r         <= 1'b0;
       placed_valid_r <= 1'b0;
       delta_valid_r  <= 1'b0;
-      credit_r       <= '0;
+      credit_lower_r <= '0;
+      credit_upper_r <= '0;
+      credit_carry_r <= '0;
       hold_r         <= 1'b0;
     end else begin
       // Count only while a victim is in progress
@@ -120,9 +151,13 @@ module cfl_gc_pace
       // A wear-leveling move keeps the credit at zero while the pool is
       // above GC_LOW, so it holds the host only once the pool is that low
       if (i_choose || i_done || (wear_r && !pool_low)) begin
-        credit_r <= '0;
+        credit_lower_r <= '0;
+        credit_upper_r <= '0;
+        credit_carry_r <= '0;
       end else if (delta_valid_r && victim_r && !credit_stop) begin
-        credit_r <= credit_r + {{(CREDIT_W - DELTA_W) {delta_r[DELTA_W-1]}}, delta_r};
+        credit_lower_r <= lower_sum[LOWER_W-1:0];
+        credit_upper_r <= credit_upper;
+        credit_carry_r <= carry_nxt;
       end
 
       // The pool term holds the host from GC start to GC stop, between
@@ -139,13 +174,13 @@ module cfl_gc_pace
   a_credit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
       !i_rst_n
-  )) !victim_r |-> credit_r == '0)
+  )) !victim_r |-> credit == '0)
   else $error("cfl_gc_pace: pacing credit moved with no victim in progress");
 
   a_retire_credit_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
       !i_rst_n
-  )) victim_r && !greedy_r && !wear_r |-> credit_r == '0)
+  )) victim_r && !greedy_r && !wear_r |-> credit == '0)
   else $error("cfl_gc_pace: retirement victim moved the pacing credit");
 
   a_hold_needs_gc :
@@ -175,8 +210,14 @@ module cfl_gc_pace
   a_wear_above_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
       !i_rst_n
-  )) wear_r && !pool_low |=> credit_r == '0)
+  )) wear_r && !pool_low |=> credit == '0)
   else $error("cfl_gc_pace: wear-leveling credit kept with the pool above GC_LOW");
+
+  a_credit_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
+      !i_rst_n
+  )) credit_carry_r != CARRY_W'(2))
+  else $error("cfl_gc_pace: pending credit carry of -2");
 
   a_choose_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || $sampled(
