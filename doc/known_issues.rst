@@ -96,21 +96,6 @@ Missed targets and timing
   still open.
 * At full size, 16 GC slots allow roughly a quarter of the GC bandwidth that
   eight dies need, which bounds full-size random-write throughput.
-* The full-size netlist of ``make synth`` misses 360 MHz at the slow corner
-  in its own timing report by 15.8 ps at two endpoints, bits 38 and 39 of
-  the 40-bit credit counter of the collector's pacing (``cfl_gc_pace``),
-  while the synthesis layout estimate gives +146 ps. The previous design
-  met by +45.7 ps in that report. Only the last two RTL changes, one reset
-  and one gate in other units, lie between the two runs, so the change is
-  one of the cells drawn, and it was not mended in this landing. The
-  estimate times carry chains faster than the netlist timing does, and the
-  unit layout of ``cfl_gc`` meets the clock by +166.8 ps. The build aims at
-  95% of the period for the same reason: built for the full period, the
-  adders of the SHA-256 rounds came out as ripple-carry chains that missed
-  by up to 45 ps in that report. The block is laid out only unit by unit
-  (``make pnr``), so paths that cross from one unit into another are timed
-  as a whole in synthesis alone, and in each unit's layout against the port
-  budget of the constraints.
 * The port-to-port path from ``i_rst_n`` through the intake's ready to
   ``o_cmd_ready`` has 1,378 ps between its input and output delays. The
   synthesis layout estimate gave it between +25.6 and +126 ps of slack in
@@ -128,6 +113,19 @@ Weaknesses
   to 300 ps, so a small change of the unit or of the flow can make it miss.
 * The memory macros of the platform have one Liberty view, so the fast
   corner of the layouts times them with their slow-corner delays.
+* The full-size netlist of ``make synth`` meets 360 MHz by +107.2 ps in its
+  own timing report. Its closest paths end in the free list of the map
+  unit's waiters, in the round adders of the SHA-256 pipes (+113.1 ps) and
+  in the pending count of the allocator's die-group tracking (+123.2 ps).
+  The last two are carry chains in one cycle, which synthesis builds as
+  ripple chains, and the margin of such a path moved by over 100 ps with
+  changes in other units. The build aims at 95% of the period because the
+  estimate that synthesis builds to times carry chains faster than the
+  netlist timing does.
+* The block is laid out only unit by unit (``make pnr``), so a path that
+  crosses from one unit into another is timed as a whole in synthesis
+  alone, and in each unit's layout against the port budget of the
+  constraints.
 
 * Rows m34 and m36 of the mutant table are caught only by
   ``test_gc_mutants``, which runs on a bench of its own with two summary

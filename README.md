@@ -98,8 +98,8 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 | `make test-map4` | every test of the bench with 4-unit map pages, the GC cases included (over an hour, outside CI) |
 | `make test_write_target` | the write target of the requirements (some 15 million cycles, hours, outside CI) |
 | `make test-hmap`, `make test-sha` | the unit benches of the host-held map and its HMAC pipes |
-| `make synth` | synthesis at full size, timed at 360 MHz at the slow corner |
-| `make pnr` | the release layout checks, outside CI: each of the seven units synthesized alone at full size, placed and routed from one configuration and the block constraints, checked for setup and hold at the slow and fast corners, routing, design rules and constraint gaps, and proved equal to its RTL; then `make gates` (see `syn/README.rst`, 22 minutes for the layouts and 16 for `make gates` on eight cores) |
+| `make synth` | synthesis at full size, timed at 360 MHz at the slow corner; fails on negative setup slack |
+| `make pnr` | the release layout checks, outside CI: each of the seven units synthesized alone at full size, placed and routed from one configuration and the block constraints, checked for setup and hold at the slow and fast corners, routing, design rules and constraint gaps, and proved equal to its RTL; then `make gates` (see `syn/README.rst`, 9 minutes for the layouts and 8 for `make gates` on eight cores) |
 | `make gates` | the synthesized netlist of the test configuration in the simulator, from unknown values: the smoke test (`make gates-test`) and the reset check (`make gates-reset`), part of the release checks (see `tools/README.rst`) |
 | `make elab` | elaboration check: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of four units at small sizes (`formal/`, listed in the test plan) |
@@ -114,12 +114,12 @@ The tools, their versions and which of them runs each step are in
 
 | Figure | Value | Make target | Requirement |
 | --- | --- | --- | --- |
-| worst setup slack at 360 MHz, slow corner, full size, netlist as written | -15.8 ps at 2 endpoints, the 40-bit credit counter of `cfl_gc_pace` (synthesis aimed at 95% of the period, see `tools/README.rst`; listed in `doc/known_issues.rst`) | `make synth` | no negative slack |
-| worst setup slack, synthesis layout estimate | +146 ps (same run) | `make synth` | no negative slack |
-| cells and registers at full size | 577,552 cells, 133,572 registers, 279 memory macros | `make synth` | |
-| layouts of the seven units at full size, unit by unit | all placed and routed (`cfl_alloc` and `cfl_hmap` laid out again after the last RTL change, the others not) with every net routed, no router violation and no constraint gap, and every routed netlist proved equal to its RTL | `make pnr` | release checks |
-| worst setup slack of the unit layouts, slow corner | +43.9 ps (`cfl_map`), the other units +166.8 ps and more | `make pnr` | no negative slack |
-| worst hold slack of the unit layouts, fast corner | +15.6 ps (`cfl_alloc`) | `make pnr` | no negative slack |
+| worst setup slack at 360 MHz, slow corner, full size, netlist as written | +107.2 ps, no failing endpoint (synthesis aimed at 95% of the period, see `tools/README.rst`) | `make synth` | no negative slack |
+| worst setup slack, synthesis layout estimate | +158 ps (same run) | `make synth` | no negative slack |
+| cells and registers at full size | 577,529 cells, 133,574 registers, 279 memory macros | `make synth` | |
+| layouts of the seven units at full size, unit by unit | all placed and routed with every net routed, no router violation and no constraint gap, and every routed netlist proved equal to its RTL | `make pnr` | release checks |
+| worst setup slack of the unit layouts, slow corner | +43.9 ps (`cfl_map`), the other units +201.7 ps and more | `make pnr` | no negative slack |
+| worst hold slack of the unit layouts, fast corner | +13.2 ps (`cfl_gc`) | `make pnr` | no negative slack |
 | synthesized netlist of the test configuration, from unknown values | smoke test passes, every control output known from the first cycle after a one-edge reset | `make gates` | one top-level test, control outputs known |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
 | line and branch coverage of the Verilator runs | lines 99.1% (4,773 of 4,815), branches 98.1% (1,934 of 1,972); all 21 cover points hit | `make coverage` | 90% each, every cover point |
