@@ -1036,8 +1036,8 @@ Figures
 ~~~~~~~
 
 The figures come from a clean run of ``make ci`` on this design, over the
-34 Verilator runs that ``make coverage`` selects. Lines reach 99.1% (4,773
-of 4,815) and branches 98.1% (1,934 of 1,972), and all 21 cover points are
+34 Verilator runs that ``make coverage`` selects. Lines reach 99.1% (4,781
+of 4,823) and branches 98.1% (1,936 of 1,974), and all 21 cover points are
 hit.
 
 ====================== ================ ================

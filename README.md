@@ -91,7 +91,7 @@ cocotbext-apb and cryptography, and rumur for the protocol models.
 
 | Target | What it does |
 | --- | --- |
-| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (47 minutes on eight cores in a clean run of this design) |
+| `make ci` | lint, tests, coverage, elaboration check, formal proofs and the mutants of every unit (22 minutes on eight cores in a clean run of this design) |
 | `make lint` | Verilator `-Wall` and slang on every shipped configuration |
 | `make coverage` | line and branch coverage of the Verilator test runs and the cover points of the test plan, against 90% (part of `make ci`, see the test plan's section "Coverage") |
 | `make test` | every cocotb test except the GC cases of the 4-unit bench and the write target, on both simulators except the long garbage-collection and host-held map tests, which run on one simulator only, Verilator for the five that coverage needs (`SIMS` picks the simulators, see `tools/README.rst`) |
@@ -122,7 +122,7 @@ The tools, their versions and which of them runs each step are in
 | worst hold slack of the unit layouts, fast corner | +13.2 ps (`cfl_gc`) | `make pnr` | no negative slack |
 | synthesized netlist of the test configuration, from unknown values | smoke test passes, every control output known from the first cycle after a one-edge reset | `make gates` | one top-level test, control outputs known |
 | host-mapped read rate, 32 tags busy, every map segment cold, zero-latency flash | one read issued per 32.4 cycles, no fallback | `make test_hmap_targets` | one per 150 cycles |
-| line and branch coverage of the Verilator runs | lines 99.1% (4,773 of 4,815), branches 98.1% (1,934 of 1,972); all 21 cover points hit | `make coverage` | 90% each, every cover point |
+| line and branch coverage of the Verilator runs | lines 99.1% (4,781 of 4,823), branches 98.1% (1,936 of 1,974); all 21 cover points hit | `make coverage` | 90% each, every cover point |
 | 4,096-entry export with host-mapped reads at half rate | 149,684 cycles | `make test_hmap_targets` | at most 160,000 cycles |
 | HMAC pipes alone, back to back | one MAC per 31.0 cycles over four pipes | `make test_sha_mac` | 32.5 cycles by the plan's budget |
 | random-write throughput and write amplification | not measured: the test needs about 20 million cycles (four to eight hours) and has not been run to its end | `make test_write_target TEST_TIMEOUT=36000` | requirements, section Targets |
